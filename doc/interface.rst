@@ -1,0 +1,626 @@
+Luneville-TRIG interface specification
+======================================
+
+Luneville-TRIG watches a stream of logic samples, decodes serial protocols in
+up to four slots, compares decoded fields bit by bit, runs a sequential trigger
+over the results and emits a timestamped trigger record. Everything in this
+document is visible at the ports or the registers, and it is written so that a
+reference model and a testbench can be built from it without reading the RTL.
+
+Parameters and builds
+---------------------
+
+``lvt_top`` takes the parameters below. Each build has its own wrapper
+(``lvt_top_large``, ``lvt_top_small``) and file list (``rtl/large.f``,
+``rtl/small.f``).
+
+=====================  =====  =====  =====================================
+Parameter              Large  Small  Meaning
+=====================  =====  =====  =====================================
+``NUM_CHANNELS``       16     4      logic channels
+``SPC``                16     8      samples per clock (per word)
+``NUM_SLOTS``          4      2      decoder slots
+``NUM_STATES``         8      4      sequencer states
+``NUM_COUNTERS``       4      2      event counters
+``NUM_TIMERS``         2      1      window timers
+``NUM_CONDITIONS``     8      4      tree outputs
+``DECISION_LANES``     3      2      bit decisions per slot per word
+=====================  =====  =====  =====================================
+
+Fixed in both builds: 4 comparators per slot, 2 qualifiers, 4 branches per
+state, ``SEQ_STEPS`` = 4 taken branches per word, 2 markers per slot per word.
+
+Ports
+-----
+
+=====================  =====  ================================  ==========================================
+Port                   Dir    Width                             Description
+=====================  =====  ================================  ==========================================
+``clk_i``              in     1                                 64 MHz clock
+``rst_ni``             in     1                                 asynchronous reset, active low
+``sample_i``           in     ``[NUM_CHANNELS-1:0][SPC-1:0]``   one word, channel-major, bit 0 oldest
+``sample_valid_i``     in     1                                 word on ``sample_i`` is valid
+``sample_ready_o``     out    1                                 block accepts sample words
+``psel_i``             in     1                                 APB4 select
+``penable_i``          in     1                                 APB4 enable
+``pwrite_i``           in     1                                 APB4 write
+``paddr_i``            in     12                                APB4 byte address
+``pwdata_i``           in     32                                APB4 write data
+``pstrb_i``            in     4                                 APB4 write strobes
+``pprot_i``            in     3                                 APB4 protection (accepted, ignored)
+``prdata_o``           out    32                                APB4 read data
+``pready_o``           out    1                                 APB4 ready
+``pslverr_o``          out    1                                 APB4 error
+``trigger_o``          out    1                                 one-clock trigger pulse
+``record_o``           out    ``lvt_pkg::record_t`` (60 bits)   trigger record, valid with ``trigger_o``
+``irq_o``              out    1                                 interrupt, level, active high
+=====================  =====  ================================  ==========================================
+
+``record_o`` holds ``{timestamp[47:0], state[2:0], source[2:0], field[5:0]}``
+(``timestamp`` in the upper bits). It holds its value between triggers.
+
+Reset
+-----
+
+``rst_ni`` is asserted asynchronously and released through a two-flop
+deassertion synchronizer (``lvt_rst_sync``). Reset clears every control flop,
+the register file to its reset values, the timestamp to 0 and the arm state to
+DISARMED. While the internal reset is asserted ``pready_o``,
+``sample_ready_o``, ``trigger_o`` and ``irq_o`` are low.
+
+``sample_ready_o`` is a registered output that rises in the first clock after
+the internal reset ends. A word is accepted when ``sample_valid_i`` and
+``sample_ready_o`` are both high in the same clock. Words offered while
+``sample_ready_o`` is low are ignored and do not count as samples. Sample 0 is
+sample 0 of the first accepted word. The first APB access in the cycle after
+``pready_o`` rises completes normally.
+
+Sample time
+-----------
+
+- An accepted word carries ``SPC`` samples. A word that is not accepted is a
+  bubble: it carries no samples, does not advance sample time, and all
+  sample-domain state (bit timing, timers, holdoff, pulse widths) holds
+  through it.
+- The 48-bit timestamp of sample ``k`` of an accepted word is ``SPC`` times the
+  number of accepted words before it, plus ``k``. It wraps at 2^48.
+- A position is the index of a sample within its word (0 to ``SPC``-1).
+- Every time value in the configuration (bit period, sample point, windows,
+  holdoff, pulse widths, margins) is in samples.
+
+Latency
+-------
+
+The word that holds the deciding sample of a trigger is word ``W``, accepted in
+clock ``t``. Let ``u`` be the clock in which the next word after ``W`` is
+accepted. ``trigger_o`` and ``record_o`` are driven in clock ``u + 11``. With no
+bubble after ``W`` (``u = t + 1``) this is ``t + 12``, for every protocol and
+rate. A bubble of ``b`` clocks straight after ``W`` delays the record by ``b``
+clocks. The extra wait is caused by the glitch filter, which needs the samples
+of the next word to accept an edge near the end of ``W``.
+
+Pipeline stages (cycles counted from ``t``, no bubbles):
+
+=====  ==========================================================
+Cycle  Register holding word W
+=====  ==========================================================
+1      input register, word tag (valid, epoch)
+2      previous-word register (W waits for W+1)
+3      filtered channels
+4      slot lines: levels and edge bitmaps (crossbar, edge locator)
+5      bitrec edge candidates
+6      bitrec decisions and markers
+7      field-event register, qualifier events
+8      comparator events and levels
+9      condition fire maps and sources
+10     sequencer first-taken-branch table
+11     sequencer result (taken branches, trigger, re-arm)
+12     ``trigger_o``, ``record_o``
+=====  ==========================================================
+
+Channels and lines
+------------------
+
+Glitch filter
+  Each channel has a filter length ``N`` (GLITCH register, 0 to ``SPC``). The
+  filtered level ``f[n]`` of sample ``n`` is ``raw[n]`` when ``raw[n]`` to
+  ``raw[n+N-1]`` are all equal, and ``f[n-1]`` otherwise. ``N`` of 0 or 1
+  passes the channel through. The filter state is 0 after reset, so
+  ``f[-1] = 0``.
+
+Lines
+  Each slot has three lines (clock, data, select). Each line takes one
+  filtered channel and may invert it. UART, LIN and CAN use the data line only.
+  I2C uses the clock line as SCL and the data line as SDA. SPI uses all three.
+
+Edges
+  Line sample ``n`` has an edge when its level differs from sample ``n-1``.
+  Sample ``n-1`` of position 0 is the last sample of the previous accepted
+  word. The line history is continuous across bubbles and commits.
+
+A commit that changes a glitch length or a line selection makes the first
+word of the new epoch undefined for the slots using those channels, because
+the filter look-ahead and the edge at position 0 mix old and new settings.
+Tests keep such lines idle across the commit.
+
+Bit recovery
+------------
+
+Each slot turns its lines into bit decisions and line markers. A decision has a
+value and the position of its deciding sample. A slot makes at most
+``DECISION_LANES`` decisions and 2 markers per word. Two decisions are never
+closer than 6 samples (the decision floor). When a rule below would place a
+decision closer, asynchronous modes move it to the sixth sample after the
+previous decision, and synchronous modes drop it and report a bit-rate error.
+Where markers and decisions share a sample, markers come first. When a word
+would carry more than 2 markers, the earliest 2 are kept.
+
+Asynchronous bit timing (UART, LIN, CAN)
+  Times are fixed-point sample counts with 8 fraction bits. ``T`` is the bit
+  period (8.0 to 2^24), ``SP`` the sample point measured from the bit start
+  (1.0 up to but excluding ``T``), and ``SJW`` the resynchronization jump width
+  in whole samples. The commit refuses ``T - SJW < 6.0``.
+
+  - Hard sync. A qualifying edge at sample ``e`` starts bit 0 at ``B0 = e``.
+  - Decision ``i`` is at sample ``d_i = floor(B_i + SP)``, raised to
+    ``d_(i-1) + 6`` when lower. The decided value is the line level at
+    ``d_i``.
+  - Nominal start of the next bit: ``Bn = B_i + T``, with nominal decision
+    ``dn = floor(Bn + SP)``.
+  - Soft resync. The first resync edge at a sample ``e`` with
+    ``d_i < e <= dn`` gives the phase error ``ph = e - Bn``. When
+    ``|ph| <= SJW`` the next bit starts at ``B_(i+1) = e``. Otherwise it starts
+    at ``Bn + SJW`` (``ph > 0``) or ``Bn - SJW`` (``ph < 0``). Without such an
+    edge ``B_(i+1) = Bn``. Later edges in the same window are ignored.
+  - Moving a decision to the floor does not change ``B``.
+
+UART
+  The line idles high. Hunting looks for a falling edge (level 0 after level
+  1). It hard-syncs and decides bit 0, the start bit. A start bit decided high
+  is a false start. It emits nothing and hunting resumes at the next falling
+  edge. Otherwise the frame has ``1 + data + parity + stop`` decisions, and the
+  start decision carries the frame-start flag. Resync edges are edges of either
+  polarity. After the last stop bit, hunting resumes with the first falling
+  edge after its decision. When that stop bit was decided low (a break or
+  framing error), hunting first waits for a sample with the line high.
+
+LIN and CAN
+  Not built yet. The rules are fixed here so that the model and tests can be
+  written ahead.
+
+  - LIN uses the UART timing with 8 data bits, no parity and one stop bit. A
+    break is a low period of at least 13 bit periods. Its end (the rising
+    edge) gives a break-end marker and bitrec hunts for the sync field.
+  - CAN hard-syncs on a falling (recessive-to-dominant) edge from hunting, and
+    later on a falling edge that follows at least 9 consecutive recessive
+    decisions. All other falling edges are resync edges. Rising edges never
+    resync. Decisions continue bit after bit.
+
+Synchronous modes (SPI, I2C)
+  - SPI. The select line is active when its level equals the CS polarity. CS
+    assert and CS release markers are placed at the first sample of the new
+    select level. The active clock edge is rising when CPOL equals CPHA and
+    falling otherwise. An active clock edge at sample ``c`` while the select is
+    active at ``c`` gives a decision at ``c`` with the data level at ``c``. An
+    active edge at a release sample is not taken.
+  - A dropped decision (floor) gives a bit-rate error marker at its sample.
+  - I2C (not built yet). START is SDA falling while SCL is high, STOP is SDA
+    rising while SCL is high, and a START while a transfer is open is a
+    repeated START. Each marker is placed at the SDA edge. SDA is captured at
+    each SCL rising edge, and the decision is issued at the following SCL
+    falling edge, with that falling edge's position. A START or STOP before the
+    falling edge discards the captured bit, so a STOP or repeated START never
+    creates a data bit.
+
+Decoders and field events
+-------------------------
+
+Each slot runs the decoder of its protocol and delivers a field-event word to
+the tree every clock. The word holds up to ``DECISION_LANES`` lanes (one per
+decision, in position order) and up to 2 markers.
+
+A lane (``lvt_pkg::fe_lane_t``) holds a field bit and an error, each optional:
+
+==============  ================================================================
+Field           Meaning
+==============  ================================================================
+``valid``       the lane carries a field bit
+``field``       field id
+``occurrence``  index of this field instance within the frame, saturating at 15
+``value``       bit value
+``weight``      bit index in the field value (0 is the least significant bit)
+``width_m1``    field width minus 1
+``first``       first bit of the instance in arrival order
+``last``        last bit of the instance in arrival order
+``msb_first``   bits of this field arrive most significant first
+``err_valid``   the lane carries an error event
+``err_field``   error id
+``pos``         position of the deciding sample
+==============  ================================================================
+
+A marker (``lvt_pkg::fe_marker_t``) holds ``frame_start``, ``abort``, an event
+id in ``field`` (or ``FIELD_NONE``) and ``pos``. A frame start and an abort both
+end any field instance in progress. An error or an event id on a marker or a
+lane is a one-bit field instance of value 1 with occurrence 0.
+
+UART fields
+  - Frame start marker at the start bit.
+  - ``UART_DATA``: 5 to 9 bits, least significant first, occurrence 0.
+  - ``UART_PARITY``: the parity bit, when parity is on. ``UART_PARITY_ERR`` on
+    the parity lane when it does not match (even, odd, mark = 1, space = 0).
+  - A stop bit decided low gives ``UART_BREAK`` on its lane when all data bits
+    and the parity bit were 0, and ``UART_FRAME_ERR`` otherwise. Only the first
+    low stop bit of a frame reports.
+
+SPI fields
+  - Frame start marker at CS assert. The word count restarts at 0.
+  - ``SPI_WORD``: ``word_bits`` bits (4 to 32), MSB or LSB first, occurrence =
+    word index in the frame.
+  - CS release with a partial word gives an abort marker with ``SPI_CS_ABORT``.
+    CS release at a word boundary gives no marker.
+  - A bit-rate error gives an abort marker with ``BITRATE_ERR``. The decoder
+    then ignores decisions until the next CS assert.
+  - Decisions before the first CS assert after a resync are ignored.
+
+I2C, LIN and CAN fields are not built yet. The field ids are reserved in
+``lvt_pkg``.
+
+Comparators
+-----------
+
+Each slot has 4 comparators. A comparator selects a field id and either one
+occurrence or any occurrence. It sees the instances of that field in its slot
+one bit at a time. The field value is the instance's bits, zero-extended to 32
+bits, so bits at or above the width are known from the first bit.
+
+=================  =========================================  ==========================
+Kind               Matches when                                A, B
+=================  =========================================  ==========================
+``CMP_MASK_EQ``    ``(value ^ A) & B == 0``                   value, mask
+``CMP_MASK_NE``    ``(value ^ A) & B != 0``                   value, mask
+``CMP_IN_RANGE``   ``A <= value <= B``                        low, high (inclusive)
+``CMP_OUT_RANGE``  ``value < A`` or ``value > B``             low, high (inclusive)
+=================  =========================================  ==========================
+
+A comparator decides each instance once, at its deciding bit:
+
+- Mask kinds: the first bit at which a masked bit is known to differ, or else
+  the first bit at which every masked bit is known. A mask of 0 decides at the
+  first bit.
+- Range kinds, MSB-first field: the first bit at which every value consistent
+  with the bits so far gives the same result. The consistent values are the
+  known high bits followed by any value of the bits not yet arrived.
+- Range kinds, LSB-first field: the last bit.
+
+At a deciding bit that matches, the comparator emits an event at that bit's
+position and sets its level. A mismatch emits nothing. Bits after the deciding
+bit are ignored. An instance ended by a frame start or an abort before its
+deciding bit yields no decision. The level is cleared at the first bit of the
+next instance that the comparator selects, and at any frame start or abort
+marker on its slot. At one position, clears act before sets, and markers come
+before lanes. The level is kept across words.
+
+Qualifiers
+----------
+
+Not built yet. Two qualifiers work on the filtered channels (before line
+inversion), each set up as setup/hold or pulse width. A qualifier reports at
+most one event per word, the earliest, and later events in the same word are
+lost.
+
+Setup/hold
+  Follows the operating margin of the BASTION WP4 deliverable on embedded
+  instruments (Measuring Operating Margin, ``OM = ETP - LTP + 1`` in sampling
+  points). For an active clock edge at sample ``c`` on the clock channel, LTP is
+  the sample of the last change of any masked data channel at or before ``c``,
+  and ETP is the sample before the first change after ``c``. A setup violation
+  (``c - LTP < SETUP``) is reported at ``c``. A hold violation
+  (``ETP - c < HOLD``) is reported at the data change that breaks it. Changes
+  more than 255 samples away never violate.
+
+Pulse width
+  The width of a high (or low) pulse on one channel is the trailing edge
+  sample minus the leading edge sample. At the trailing edge it is compared with
+  MIN and MAX: ``LESS`` is ``w < MIN``, ``GREATER`` is ``w > MAX``, ``INSIDE``
+  is ``MIN <= w <= MAX``, ``OUTSIDE`` is the complement of ``INSIDE``. A pulse
+  whose leading edge falls before the first word of the current epoch is not
+  measured.
+
+Conditions
+----------
+
+Each of the ``NUM_CONDITIONS`` conditions is a two-level tree. For each slot it
+has a comparator mask and an AND or OR, which form a slot term. On top it has a
+mask over slot terms and qualifiers and an AND or OR.
+
+- A leaf fires at the position of its event. A comparator's level is as above.
+  A qualifier's level is true only at its event position.
+- A node fires at position ``p`` when one of its selected children fires at
+  ``p`` and the node's combination of child levels, taken after every event at
+  ``p`` of all slots, is true. An OR node therefore fires on every child event
+  and an AND node on the event that completes it.
+- A slot term with an empty comparator mask is not a child. A disabled
+  condition, or one without children, never fires.
+- For each firing position the condition reports a source: the lowest-index
+  firing child (slot terms 0 up, then qualifiers), and for a slot term its
+  lowest-index firing comparator's field id. A qualifier source is 4 or 5 with
+  field ``QUAL0`` or ``QUAL1``.
+
+Sequencer
+---------
+
+The sequencer has ``NUM_STATES`` states and the pseudo-states HOLDOFF, DONE and
+DISARMED. Exactly one is current. It works in sample order over the accepted
+samples.
+
+Branches
+  Each state has 4 branches, evaluated in order 0 to 3. A branch has a
+  condition, an optional window and an action.
+
+  - ``BR_COND k``: condition ``k`` fires at the sample.
+  - ``BR_COUNTER k``: counter ``k``, bound to this state, reaches its limit at
+    the sample. A counter bound to another state never satisfies the branch.
+  - ``BR_TIMEOUT k``: the sample is the timeout sample of timer ``k``, bound to
+    this state.
+  - Window ``WIN_WITHIN t``: the sample is before the timeout sample of timer
+    ``t``. ``WIN_AFTER t``: at or after it. A window on a timer bound to another
+    state is never satisfied.
+  - ``ACT_ADVANCE`` enters the target state, ``ACT_RESTART`` enters state 0,
+    ``ACT_TRIGGER`` triggers.
+
+Steps
+  At each sample ``p`` the first enabled branch of the current state whose
+  condition and window hold is taken, and at most one branch is taken per
+  sample. A state entered by a branch taken at ``p`` is active from ``p + 1``.
+  Entering a state (even the same one) clears the counters and starts the
+  timers bound to it.
+
+Counters and timers
+  A counter bound to a state that is active from sample ``a`` counts the firings
+  of its condition at samples ``>= a`` and reaches its limit (1 to 2^24) at the
+  firing that makes the count equal to the limit. A timer of length ``L``
+  (``SPC`` to 2^40-1) bound to that state has its timeout sample at ``a + L``.
+
+Trigger and holdoff
+  A trigger at sample ``p`` in state ``s`` drives one record with the timestamp
+  of ``p`` and state ``s``. The source and field id come from the condition's
+  source at ``p`` (``BR_COND``), from the source of the counter's condition at
+  ``p`` (``BR_COUNTER``), or are ``6 + k`` and ``TIMER0 + k`` (``BR_TIMEOUT
+  k``). In single-shot mode the sequencer then enters DONE. Otherwise it enters
+  HOLDOFF.
+
+  - Time holdoff of ``H`` samples (``SPC`` to 2^40-1): state 0 is active from
+    ``p + H``.
+  - Event holdoff of ``N`` events (1 to 2^24) of condition ``c``: the firings of
+    ``c`` at samples after ``p`` are counted. When the ``N``-th is at ``q``,
+    state 0 is active from ``max(q + 1, p + SPC)``. The event at ``q`` itself
+    cannot trigger.
+  - The sample at which state 0 becomes active is the re-arm sample. With time
+    holdoff, an event at the re-arm sample is judged in state 0 and can trigger.
+
+Steps per word
+  A re-arm counts as a taken branch of the word holding its re-arm sample. When
+  a word would take more than 4 branches, the fifth and all later events of that
+  word are not evaluated, the sticky OVERRUN error is set, and the state reached
+  by the fourth step is entered again at the start of the next accepted word (its
+  counters clear and its timers start there).
+
+Arm states
+  DISARMED after reset. A successful commit (ARM) enters state 0, active from
+  sample 0 of the first word accepted after the ARM write. DISARM enters
+  DISARMED at once. DONE stays until the next ARM or DISARM.
+
+Slot activity
+  A slot is idle when its protocol is OFF or no enabled condition has its bit in
+  the slot mask together with a nonempty comparator mask. An idle slot holds its
+  bit recovery, decoder and comparators, and sees nothing. Its state restarts at
+  the next commit, as every slot does.
+
+Commit, arm and flush
+---------------------
+
+- Software writes shadow registers. Writing ``CTRL.ARM`` checks every shadow
+  field against the ranges below. When all are legal, all shadows are copied to
+  the active set in one clock and the engine arms. When any is illegal, the
+  commit is refused: the active set and the arm state do not change,
+  ``ERROR.COMMIT_REFUSED`` and ``IRQ_STATUS.COMMIT_REFUSED`` are set, and
+  ``ERROR_ADDR`` holds the lowest register address that failed.
+- Every successful commit flushes, whatever the arm state. The ARM write
+  completes in clock ``w``. Words accepted up to clock ``w`` belong to the old
+  epoch and can never trigger. The first word accepted after ``w`` is sample
+  0 of the new arming. Bit recovery, decoders and comparators of every slot
+  restart (hunting, no frame open, levels clear) at that word.
+- ``CTRL.DISARM`` written in clock ``w``: no ``trigger_o`` is driven in any clock
+  after ``w``.
+- A trigger record due in the clock after an ARM write completes is dropped
+  (the flush wins).
+- ARM and DISARM in one write act as DISARM alone.
+- The APB port completes one transfer at a time, so a shadow write and a commit
+  never meet. A shadow write after the ARM write only takes effect at the next
+  commit.
+
+Commit ranges (a field outside its range refuses the commit):
+
+- ``GLITCH.N <= SPC``; every channel index ``< NUM_CHANNELS``.
+- ``SLOT_PROTO.proto <= 5``. Period ``8.0 <= T <= 2^24``. Sample point
+  ``1.0 <= SP < T``. ``T - SJW >= 6.0``. UART data bits 5 to 9, parity ``<= 4``.
+  SPI word bits 4 to 32. These are checked whatever the protocol.
+- ``CMP_CTRL.field`` is a defined field id.
+- ``BRANCH``: kind, window and action not 3, target ``< NUM_STATES``, index
+  ``< NUM_CONDITIONS`` (condition), ``< NUM_COUNTERS`` (counter) or
+  ``< NUM_TIMERS`` (timeout), window timer ``< NUM_TIMERS`` when a window is set.
+- Counter state ``< NUM_STATES``, condition ``< NUM_CONDITIONS``, limit 1 to
+  2^24. Timer state ``< NUM_STATES``, length ``>= SPC``. Holdoff length
+  ``>= SPC``, events 1 to 2^24, condition ``< NUM_CONDITIONS``.
+- ``QUAL_CTRL.kind <= 2``.
+
+APB
+---
+
+- Zero wait states: ``pready_o`` is high whenever the block is out of reset.
+- Addresses are byte addresses and ``paddr_i[1:0]`` is ignored.
+- An address that is not in the map, or belongs to an instance that the build
+  does not have (a slot, state, counter, timer, condition or channel beyond its
+  parameter), answers ``pslverr_o``. Such a write changes nothing.
+- Writes to read-only registers are ignored without error. Reserved bits read
+  0 and ignore writes.
+- ``pstrb_i`` selects the written bytes of read-write registers. ``CTRL`` acts
+  only when ``pstrb_i[0]`` is set.
+- ``pprot_i`` is ignored.
+
+Register map
+------------
+
+Access types: RO read-only, RW read-write (not shadowed), SH shadowed
+read-write (reads return the shadow), W1 write-one action (reads 0), W1C write
+one to clear. All reset values not listed are 0.
+
+Global registers:
+
+=======  ==============  ======  ====================================================================
+Offset   Name            Access  Fields
+=======  ==============  ======  ====================================================================
+0x000    ID              RO      0x4C56_5401
+0x004    BUILD0          RO      [7:0] NUM_CHANNELS, [15:8] SPC, [23:16] NUM_SLOTS, [31:24] NUM_STATES
+0x008    BUILD1          RO      [7:0] NUM_COUNTERS, [15:8] NUM_TIMERS, [23:16] NUM_CONDITIONS, [31:24] DECISION_LANES
+0x00C    CTRL            W1      [0] ARM, [1] DISARM
+0x010    MODE            SH      [0] SINGLE_SHOT
+0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state
+0x018    ERROR           W1C     [0] COMMIT_REFUSED, [1] OVERRUN
+0x01C    ERROR_ADDR      RO      [11:0] lowest failing address of the last refused commit
+0x020    IRQ_STATUS      W1C     [0] SINGLE_TRIGGER, [2] COMMIT_REFUSED
+0x024    IRQ_ENABLE      RW      same bits as IRQ_STATUS
+0x028    TRIG_COUNT      RO      triggers since reset, wrapping
+0x030    LAST_TS_LO      RO      timestamp [31:0] of the last trigger (read takes a snapshot)
+0x034    LAST_TS_HI      RO      [15:0] timestamp [47:32] from the snapshot
+0x038    LAST_INFO       RO      from the snapshot: [2:0] state, [6:4] source, [13:8] field, [31] valid
+0x040    REARM_TS_LO     RO      timestamp [31:0] of the last re-arm sample (read takes a snapshot)
+0x044    REARM_TS_HI     RO      from the snapshot: [15:0] timestamp [47:32], [31] valid
+=======  ==============  ======  ====================================================================
+
+Reading ``LAST_TS_LO`` returns the live low word and copies the rest of the same
+record into a holding register, from which ``LAST_TS_HI`` and ``LAST_INFO`` are
+read. ``REARM_TS_LO`` does the same for ``REARM_TS_HI``. The holding registers
+are 0 until the first snapshot. ``STATUS`` and the live words follow the
+sequencer output stage, so they lag the sample port by the pipeline.
+``irq_o`` is ``IRQ_STATUS & IRQ_ENABLE`` reduced by OR, registered.
+``IRQ_STATUS.SINGLE_TRIGGER`` is set by a trigger in single-shot mode.
+
+Configuration registers (all SH). Instance addresses step as shown.
+
+==========================  ===============  ======================================================================
+Offset                      Name             Fields (reset)
+==========================  ===============  ======================================================================
+0x100 + 4*ch                GLITCH           [4:0] N
+0x180 + 0x20*q              QUAL_CTRL        [1:0] kind, [7:4] clock channel, [8] clock falling, [15:12] pulse channel, [16] pulse low, [21:20] pulse mode
+0x184 + 0x20*q              QUAL_MASK        [15:0] data channel mask
+0x188 + 0x20*q              QUAL_MARGIN      [7:0] SETUP, [15:8] HOLD
+0x18C + 0x20*q              QUAL_MIN         [31:0]
+0x190 + 0x20*q              QUAL_MAX         [31:0]
+0x200 + 0x40*s              SLOT_PROTO       [2:0] protocol (0 OFF, 1 UART, 2 LIN, 3 CAN, 4 SPI, 5 I2C)
+0x204 + 0x40*s              SLOT_LINES       [3:0] clock channel, [4] invert, [11:8] data channel, [12] invert, [19:16] select channel, [20] invert
+0x208 + 0x40*s              SLOT_PERIOD      [24:0] period, whole samples (8)
+0x20C + 0x40*s              SLOT_SAMPLE      [24:0] sample point, whole samples (4)
+0x210 + 0x40*s              SLOT_FRAC        [7:0] period fraction, [15:8] sample point fraction (1/256 sample)
+0x214 + 0x40*s              SLOT_SJW         [23:0] SJW, whole samples (1)
+0x218 + 0x40*s              SLOT_UART        [3:0] data bits (8), [6:4] parity (0 none, 1 even, 2 odd, 3 mark, 4 space), [8] two stop bits
+0x21C + 0x40*s              SLOT_SPI         [5:0] word bits (8), [8] MSB first, [9] CPOL, [10] CPHA, [11] CS active high
+0x220 + 0x40*s              SLOT_EXT         [0] LIN enhanced checksum (reserved for the protocols not built yet)
+0x400 + 0x40*s + 0x10*c     CMP_CTRL         [0] enable, [2:1] kind, [13:8] field, [16] any occurrence, [23:20] occurrence
+0x404 + 0x40*s + 0x10*c     CMP_A            [31:0]
+0x408 + 0x40*s + 0x10*c     CMP_B            [31:0]
+0x500 + 0x10*k              COND_CTRL        [0] enable, [1] top AND, [7:4] slot mask, [9:8] qualifier mask
+0x504 + 0x10*k              COND_SLOTS       for slot s: [8s+3:8s] comparator mask, [8s+4] slot AND
+0x600 + 0x10*st + 4*b       BRANCH           [0] enable, [2:1] kind, [6:4] index, [9:8] window, [12] window timer, [17:16] action, [22:20] target
+0x700 + 0x10*k              COUNTER_CTRL     [2:0] state, [6:4] condition
+0x704 + 0x10*k              COUNTER_LIMIT    [24:0] limit (1)
+0x740 + 0x10*k              TIMER_STATE      [2:0] state
+0x744 + 0x10*k              TIMER_LEN_LO     [31:0] length (16)
+0x748 + 0x10*k              TIMER_LEN_HI     [7:0] length [39:32]
+0x780                       HOLDOFF_CTRL     [0] by events, [6:4] condition
+0x784                       HOLDOFF_LEN_LO   [31:0] length (16)
+0x788                       HOLDOFF_LEN_HI   [7:0] length [39:32]
+0x78C                       HOLDOFF_EVENTS   [24:0] events (1)
+==========================  ===============  ======================================================================
+
+Encodings of the enum fields are those of ``lvt_pkg``: kind of comparator (0
+MASK_EQ, 1 MASK_NE, 2 IN_RANGE, 3 OUT_RANGE), branch kind (0 condition, 1
+counter, 2 timeout), window (0 none, 1 within, 2 after), action (0 advance, 1
+trigger, 2 restart), qualifier kind (0 off, 1 setup/hold, 2 pulse width),
+pulse mode (0 less, 1 greater, 2 inside, 3 outside).
+
+Field ids
+---------
+
+=====  ===================  ======  =====================================
+Id     Name                 Kind    Meaning
+=====  ===================  ======  =====================================
+0      FIELD_NONE
+1      UART_DATA            field   data bits
+2      UART_PARITY          field   parity bit
+3      UART_PARITY_ERR      error   parity mismatch
+4      UART_FRAME_ERR       error   stop bit low
+5      UART_BREAK           error   all bits and stop bit low
+8      SPI_WORD             field   one word
+9      SPI_CS_ABORT         error   CS released mid-word
+12-18  I2C_*                        reserved, not built
+20-28  LIN_*                        reserved, not built
+32-45  CAN_*                        reserved, not built
+56     BITRATE_ERR          error   decision dropped by the floor
+60-61  QUAL0, QUAL1         source  qualifier events
+62-63  TIMER0, TIMER1       source  timer timeouts
+=====  ===================  ======  =====================================
+
+Limits
+------
+
+- A qualifier reports one event per word.
+- A slot reports 2 markers per word.
+- The sequencer takes 4 branches per word (see Steps per word).
+- I2C, LIN, CAN, qualifiers, event holdoff, counters and timers beyond those
+  listed as built in the README are not available yet.
+
+Unit interfaces
+---------------
+
+The units exchange the types of ``lvt_pkg``. Every word carries a
+``word_tag_t`` (valid, epoch). Cycles are those of the pipeline table. A unit
+restarts its protocol state (hunting, no frame, levels clear) when a word
+arrives whose tag epoch differs from the last epoch it saw, valid or not.
+
+=================  ===============================================================  ===========  ==================================================================
+Unit               Inputs                                                           Out cycle    Outputs
+=================  ===============================================================  ===========  ==================================================================
+``lvt_front``      ``sample_i``, ``sample_valid_i``, ``sample_ready_i``,            4            ``line_tag_o``, ``line_level_o[slot][line][pos]``,
+                   ``epoch_i``, ``glitch_i[ch]``, ``slot_cfg_i[slot]``,                          ``line_edge_o[slot][line][pos]``
+                   ``qual_cfg_i[q]``                                                7            ``qual_valid_o[q]``, ``qual_pos_o[q]``
+``lvt_bitrec``     ``enable_i``, ``cfg_i``, ``tag_i``, ``level_i[line][pos]``,      6            ``tag_o``, ``decision_o[lane]``, ``marker_o[2]``
+                   ``edge_i[line][pos]``
+``lvt_dec_sync``,  ``enable_i``, ``cfg_i``, ``tag_i``, ``decision_i[lane]``,        6 (comb.)    ``lane_o[lane]``, ``marker_o[2]`` into ``lvt_fe_reg``
+``lvt_dec_async``  ``marker_i[2]``
+``lvt_fe_reg``     ``tag_i``, ``lane_i``, ``marker_i``                              7            ``tag_o``, ``lane_o``, ``marker_o``
+``lvt_slot``       ``enable_i``, ``cfg_i``, ``tag_i``, ``level_i``, ``edge_i``      7            ``fe_tag_o``, ``fe_lane_o[lane]``, ``fe_marker_o[2]``
+``lvt_tree``       ``slot_enable_i``, ``cmp_cfg_i[slot][cmp]``,                     9            ``tag_o``, ``fire_o[cond][pos]``, ``source_o[cond][pos]``,
+                   ``cond_cfg_i[cond]``, ``tag_i``, ``fe_lane_i[slot][lane]``,                   ``field_o[cond][pos]``
+                   ``fe_marker_i[slot][2]``, ``qual_valid_i``, ``qual_pos_i``
+``lvt_seq``        ``commit_i``, ``disarm_i``, ``epoch_i``, ``single_shot_i``,       11           ``tag_o``, ``trigger_o``, ``trig_pos_o``, ``trig_state_o``,
+                   ``branch_cfg_i``, ``counter_cfg_i``, ``timer_cfg_i``,                          ``trig_source_o``, ``trig_field_o``, ``rearm_o``, ``rearm_pos_o``,
+                   ``holdoff_cfg_i``, ``slot_cfg_i``, ``cond_cfg_i``, ``tag_i``,                 ``arm_state_o``, ``state_o``, ``overrun_o``;
+                   ``fire_i``, ``source_i``, ``field_i``                            comb.        ``slot_enable_o[slot]``
+``lvt_stamp``      ``tag_i`` and the sequencer outputs, ``commit_i``,               12           ``trigger_o``, ``record_o``, ``trig_count_o``, ``last_record_o``,
+                   ``disarm_i``, ``epoch_i``                                                     ``last_valid_o``, ``rearm_ts_o``, ``rearm_valid_o``,
+                                                                                                 ``single_trigger_o``
+``lvt_regs``       APB, status from ``lvt_seq`` and ``lvt_stamp``                   --           active configuration, ``epoch_o``, ``commit_o``, ``disarm_o``,
+                                                                                                 ``single_shot_o``, ``irq_o``
+=================  ===============================================================  ===========  ==================================================================
+
+- ``commit_o`` and ``disarm_o`` are combinational pulses in the clock in which
+  the ARM or DISARM write completes. The active configuration and ``epoch_o``
+  change at the end of that clock.
+- ``lvt_seq`` and ``lvt_stamp`` drop a word whose tag epoch differs from
+  ``epoch_i``. ``lvt_stamp`` also drops the record loaded in a clock with
+  ``commit_i`` or ``disarm_i``.
+- The timestamp of a word is counted in ``lvt_stamp`` from the valid tags at its
+  input, which see every accepted word exactly once and in order.
+- ``decision_o`` and ``lane_o`` are in position order from lane 0, unused lanes
+  last with ``valid`` low. Markers are in position order from marker 0.
