@@ -1,6 +1,9 @@
 // Shared types, enums and limits of the Luneville-TRIG trigger engine.
 package lvt_pkg;
 
+  // Limits serve every build, so a build leaves some of them unused.
+  /* verilator lint_off UNUSEDPARAM */
+
   // LIMITS (sized for the large build)
   localparam int unsigned MaxChannels = 16;
   localparam int unsigned MaxSpc = 16;
@@ -306,5 +309,7 @@ package lvt_pkg;
     logic [TimeW-1:0]  length;
     logic [LimitW-1:0] events;
   } holdoff_cfg_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
