@@ -1,0 +1,191 @@
+class lvt_model;
+
+  lvt_build_t build;
+  lvt_model_cfg cfg;
+  lvt_model_front front;
+  lvt_model_slot slots[MaxSlots];
+  lvt_model_qualifier qualifiers[NumQualifiers];
+  lvt_model_condition conditions[MaxConditions];
+  lvt_model_sequencer sequencer;
+
+  lvt_exp_record_t records[$];
+
+  lvt_model_fire_t fires;
+
+  // word held back for the glitch filter look-ahead
+  bit has_pending;
+  lvt_word_t pending_word;
+  longint unsigned pending_index;
+  int unsigned pending_epoch;
+
+  longint unsigned words_pushed;
+  int unsigned epoch;
+  int unsigned slot_epoch;  // epoch the slots last restarted in
+
+  function new(lvt_build_t build);
+    bit [31:0] no_regs[int unsigned];
+    void'(build_check(build));
+    this.build = build;
+    cfg = new(build);
+    void'(cfg.load(no_regs));
+    front = new(build);
+    foreach (slots[s]) slots[s] = new(s, build);
+    foreach (qualifiers[q]) qualifiers[q] = new(q, build);
+    foreach (conditions[k]) conditions[k] = new(k, build);
+    sequencer = new(build);
+    configure();
+    has_pending = 0;
+    words_pushed = 0;
+    epoch = 0;
+    slot_epoch = 0;
+  endfunction
+
+  static function bit build_check(lvt_build_t build);
+    if (build.num_channels > MaxChannels || build.spc > MaxSpc || build.num_slots > MaxSlots ||
+        build.num_states > MaxStates || build.num_counters > MaxCounters ||
+        build.num_timers > MaxTimers || build.num_conditions > MaxConditions) begin
+      $fatal(1, "lvt_model: build exceeds the package limits");
+    end
+    return 1;
+  endfunction
+
+  function void configure();
+    foreach (slots[s]) slots[s].configure(cfg);
+    foreach (qualifiers[q]) qualifiers[q].configure(cfg);
+    foreach (conditions[k]) conditions[k].configure(cfg);
+    sequencer.configure(cfg);
+  endfunction
+
+  // COMMIT AND DISARM
+  function bit commit(bit [31:0] regs[int unsigned], output bit [11:0] err_addr);
+    lvt_model_cfg candidate;
+
+    candidate = new(build);
+    if (!candidate.load(regs)) begin
+      err_addr = candidate.fail_addr;
+      return 0;
+    end
+    err_addr = '0;
+    cfg = candidate;
+    configure();
+    epoch++;
+    sequencer.arm_from(longint'(words_pushed) * build.spc);
+    return 1;
+  endfunction
+
+  function void disarm();
+    sequencer.disarm();
+  endfunction
+
+  // SAMPLE WORDS
+  function void push_word(lvt_word_t word);
+    if (has_pending) process(pending_word, word, pending_index, pending_epoch);
+    has_pending   = 1;
+    pending_word  = word;
+    pending_index = words_pushed;
+    pending_epoch = epoch;
+    words_pushed++;
+  endfunction
+
+  function void process(lvt_word_t word, lvt_word_t next_word, longint unsigned index,
+                        int unsigned word_epoch);
+    lvt_word_t filtered;
+    bit previous[MaxChannels];
+    longint base;
+    bit slot_events[MaxSlots];
+    int qual_pos[NumQualifiers];
+    bit qual_fired[NumQualifiers];
+
+    front.filter(word, next_word, cfg, filtered, previous);
+
+    // Words of an older epoch only feed the filter and line history.
+    if (word_epoch != epoch) return;
+    if (slot_epoch != epoch) begin
+      foreach (slots[s]) slots[s].restart();
+      foreach (qualifiers[q]) qualifiers[q].restart();
+      slot_epoch = epoch;
+    end
+
+    base = longint'(index) * build.spc;
+    for (int s = 0; s < build.num_slots; s++) begin
+      slots[s].run_word(base, filtered, previous);
+      slot_events[s] = slots[s].has_events();
+    end
+    for (int q = 0; q < NumQualifiers; q++) begin
+      qualifiers[q].run_word(base, filtered, previous);
+      qual_pos[q] = qualifiers[q].event_pos;
+    end
+
+    // Conditions only fire with a comparator event, so quiet positions skip the tree.
+    sequencer.begin_word(base);
+    for (int p = 0; p < build.spc; p++) begin
+      fires.any = 0;
+      for (int q = 0; q < NumQualifiers; q++) begin
+        qual_fired[q] = (qual_pos[q] == p);
+        if (qual_fired[q]) fires.any = 1;
+      end
+      for (int s = 0; s < build.num_slots; s++) begin
+        if (!slot_events[s]) continue;
+        slots[s].step(p);
+        if (slots[s].any_fired()) fires.any = 1;
+      end
+      if (fires.any) evaluate_conditions(slot_events, qual_fired);
+      else foreach (fires.fire[k]) fires.fire[k] = 0;
+      sequencer.run_sample(base + p, fires, records);
+    end
+  endfunction
+
+  function void evaluate_conditions(bit slot_events[MaxSlots], bit qual_fired[NumQualifiers]);
+    bit fired[MaxSlots][NumComparators];
+    bit level[MaxSlots][NumComparators];
+
+    for (int s = 0; s < MaxSlots; s++) begin
+      for (int c = 0; c < NumComparators; c++) begin
+        fired[s][c] = (s < build.num_slots && slot_events[s]) ? slots[s].fired[c] : 0;
+        level[s][c] = (s < build.num_slots) ? slots[s].level(c) : 0;
+      end
+    end
+    for (int k = 0; k < build.num_conditions; k++) begin
+      conditions[k].evaluate(fired, level, qual_fired);
+      fires.fire[k]   = conditions[k].fire;
+      fires.source[k] = conditions[k].source;
+      fires.field[k]  = conditions[k].field;
+    end
+  endfunction
+
+  // FIELD LOG
+  // Every completed field instance and every error of the slots, from the
+  // next processed word on. The test empties the queues as it reads them.
+  function void log_fields(bit enable);
+    foreach (slots[s]) slots[s].log_enable = enable;
+  endfunction
+
+  function void take_field_log(int unsigned slot, ref lvt_model_field_t entries[$]);
+    entries = slots[slot].field_log;
+    slots[slot].field_log.delete();
+  endfunction
+
+  // STATUS
+  // The last pushed word waits for its look-ahead, so status covers the words
+  // before it.
+  function bit [1:0] arm_state();
+    return sequencer.arm;
+  endfunction
+
+  function bit [2:0] seq_state();
+    return StateW'(sequencer.state);
+  endfunction
+
+  function bit overrun_seen();
+    return sequencer.overrun;
+  endfunction
+
+  function longint unsigned rearm_count();
+    return sequencer.rearms;
+  endfunction
+
+  function bit [47:0] last_rearm_ts();
+    return sequencer.last_rearm;
+  endfunction
+
+endclass

@@ -1,0 +1,114 @@
+class lvt_model_comparator;
+
+  int unsigned slot;
+  int unsigned index;
+  lvt_model_cfg cfg;
+
+  bit level;
+  bit tracking;  // an instance is open and undecided
+  bit [31:0] known;
+  bit [31:0] value;
+  bit msb_first;
+
+  function new(int unsigned slot, int unsigned index);
+    this.slot  = slot;
+    this.index = index;
+    restart();
+  endfunction
+
+  function void configure(lvt_model_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  function void restart();
+    level = 0;
+    tracking = 0;
+  endfunction
+
+  function bit selects(field_id_e field, int unsigned occurrence);
+    if (!cfg.cmp_enable[slot][index]) return 0;
+    if (int'(field) != cfg.cmp_field[slot][index]) return 0;
+    return cfg.cmp_occ_any[slot][index] || occurrence == cfg.cmp_occurrence[slot][index];
+  endfunction
+
+  // frame start or abort on the slot
+  function void end_frame();
+    level = 0;
+    tracking = 0;
+  endfunction
+
+  // clear at the first bit of a selected instance
+  function void clear_on_first(field_id_e field, int unsigned occurrence, bit first);
+    if (first && selects(field, occurrence)) level = 0;
+  endfunction
+
+  // BIT-SERIAL DECISION
+  // Returns 1 when this bit decides the instance as a match.
+  function bit take_bit(field_id_e field, int unsigned occurrence, bit bit_value,
+                        int unsigned weight, int unsigned width_m1, bit first, bit last,
+                        bit bit_msb_first);
+    bit [31:0] a;
+    bit [31:0] b;
+    bit [31:0] low;
+    bit [31:0] high;
+    bit decided;
+    bit match;
+
+    if (!selects(field, occurrence)) return 0;
+    if (first) begin
+      tracking = 1;
+      value = '0;
+      known = (width_m1 >= 31) ? '0 : ~((32'd1 << (width_m1 + 1)) - 1);
+      msb_first = bit_msb_first;
+    end
+    if (!tracking) return 0;
+
+    known[weight] = 1;
+    value[weight] = bit_value;
+    a = cfg.cmp_a[slot][index];
+    b = cfg.cmp_b[slot][index];
+    decided = 0;
+    match = 0;
+
+    case (cfg.cmp_kind[slot][index])
+      CMP_MASK_EQ, CMP_MASK_NE: begin
+        if (((value ^ a) & b & known) != 0) begin
+          decided = 1;
+          match   = (cfg.cmp_kind[slot][index] == CMP_MASK_NE);
+        end else if ((b & ~known) == 0) begin
+          decided = 1;
+          match   = (cfg.cmp_kind[slot][index] == CMP_MASK_EQ);
+        end
+      end
+      default: begin
+        // Consistent values of an MSB-first field form [low, high]. An empty
+        // range (A > B) decides at the first bit. An LSB-first field only
+        // decides at its last bit, where known is all ones.
+        low  = value;
+        high = value | ~known;
+        if (known == '1) begin
+          decided = 1;
+          match   = (value >= a && value <= b);
+        end else if (msb_first) begin
+          if (low >= a && high <= b) begin
+            decided = 1;
+            match   = 1;
+          end else if (high < a || low > b || a > b) begin
+            decided = 1;
+            match   = 0;
+          end
+        end
+        if (decided && cfg.cmp_kind[slot][index] == CMP_OUT_RANGE) match = !match;
+      end
+    endcase
+
+    if (last && !decided) begin
+      $error("lvt_model: comparator %0d.%0d left undecided at the last bit", slot, index);
+    end
+    if (!decided) return 0;
+    tracking = 0;
+    if (match) level = 1;
+    return match;
+  endfunction
+
+endclass

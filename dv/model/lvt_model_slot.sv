@@ -1,0 +1,226 @@
+class lvt_model_slot;
+
+  int unsigned slot;
+  int unsigned spc;
+  int unsigned decision_lanes;
+  lvt_model_cfg cfg;
+
+  lvt_model_bitrec bitrec;
+  lvt_model_uart uart;
+  lvt_model_spi spi;
+  lvt_model_comparator comparators[NumComparators];
+
+  // field events of the current word, in position order
+  fe_lane_t lanes[$];
+  fe_marker_t markers[$];
+
+  bit fired[NumComparators];
+
+  lvt_model_decision_t decisions[$];
+  lvt_model_marker_t bit_markers[$];
+
+  // field log, off unless a test asks for it
+  bit log_enable;
+  lvt_model_field_t field_log[$];
+  bit log_open;
+  lvt_model_field_t log_entry;
+
+  function new(int unsigned slot, lvt_build_t build);
+    this.slot = slot;
+    spc = build.spc;
+    decision_lanes = build.decision_lanes;
+    bitrec = new(slot, build);
+    uart = new(slot);
+    spi = new(slot);
+    foreach (comparators[c]) comparators[c] = new(slot, c);
+    log_enable = 0;
+    log_open   = 0;
+  endfunction
+
+  function void configure(lvt_model_cfg cfg);
+    this.cfg = cfg;
+    bitrec.configure(cfg);
+    uart.configure(cfg);
+    spi.configure(cfg);
+    foreach (comparators[c]) comparators[c].configure(cfg);
+  endfunction
+
+  function void restart();
+    bitrec.restart();
+    uart.restart();
+    spi.restart();
+    foreach (comparators[c]) comparators[c].restart();
+    log_open = 0;
+  endfunction
+
+  // LINES, BIT RECOVERY AND DECODER
+  function void run_word(input longint base, input lvt_word_t filtered,
+                         input bit previous[MaxChannels]);
+    decode_word(base, filtered, previous);
+    if (log_enable) log_word(base);
+  endfunction
+
+  function void decode_word(input longint base, input lvt_word_t filtered,
+                            input bit previous[MaxChannels]);
+    bit level[NumLines][MaxSpc];
+    bit line_previous[NumLines];
+    int unsigned channel;
+    bit invert;
+    int unsigned proto;
+    int unsigned pos;
+
+    lanes.delete();
+    markers.delete();
+    proto = cfg.proto[slot];
+    if (proto == PROTO_OFF) return;
+
+    for (int line = 0; line < NumLines; line++) begin
+      channel = cfg.line_channel[slot][line];
+      invert = cfg.line_invert[slot][line];
+      line_previous[line] = previous[channel] ^ invert;
+      for (int p = 0; p < spc; p++) level[line][p] = filtered[channel][p] ^ invert;
+    end
+
+    bitrec.run_word(base, level, line_previous, decisions, bit_markers);
+    if (decisions.size() > decision_lanes) begin
+      $error("lvt_model: slot %0d has %0d decisions in the word at sample %0d", slot,
+             decisions.size(), base);
+    end
+
+    if (decisions.size() == 0 && bit_markers.size() == 0) return;
+    for (int p = 0; p < spc; p++) begin
+      pos = p;
+      foreach (bit_markers[i]) begin
+        if (bit_markers[i].sample == base + p) spi.mark(bit_markers[i], pos, markers);
+      end
+      foreach (decisions[i]) begin
+        if (decisions[i].sample != base + p) continue;
+        case (proto)
+          PROTO_UART: uart.decode(decisions[i], pos, lanes, markers);
+          PROTO_SPI: spi.decode(decisions[i], pos, lanes);
+          default: ;
+        endcase
+      end
+    end
+  endfunction
+
+  // FIELD LOG
+  function void log_event(field_id_e field, longint sample);
+    lvt_model_field_t entry;
+
+    entry.slot = slot;
+    entry.field = field;
+    entry.occurrence = 0;
+    entry.value = 1;
+    entry.width = 1;
+    entry.error = 1;
+    entry.first_sample = sample;
+    entry.last_sample = sample;
+    field_log.push_back(entry);
+  endfunction
+
+  // Walks the word in the order the comparators see it: markers before
+  // lanes at one position. An instance cut by a frame start or an abort is
+  // never logged.
+  function void log_word(longint base);
+    for (int p = 0; p < spc; p++) begin
+      foreach (markers[i]) begin
+        if (markers[i].pos != p) continue;
+        if (markers[i].frame_start || markers[i].abort) log_open = 0;
+        if (markers[i].field != FIELD_NONE) log_event(markers[i].field, base + p);
+      end
+
+      foreach (lanes[i]) begin
+        if (lanes[i].pos != p) continue;
+        if (lanes[i].valid) begin
+          if (lanes[i].first) begin
+            log_open = 1;
+            log_entry.slot = slot;
+            log_entry.field = lanes[i].field;
+            log_entry.occurrence = lanes[i].occurrence;
+            log_entry.value = 0;
+            log_entry.width = int'(lanes[i].width_m1) + 1;
+            log_entry.error = 0;
+            log_entry.first_sample = base + p;
+          end
+          if (log_open) begin
+            log_entry.value[lanes[i].weight] = lanes[i].value;
+            if (lanes[i].last) begin
+              log_entry.last_sample = base + p;
+              field_log.push_back(log_entry);
+              log_open = 0;
+            end
+          end
+        end
+        if (lanes[i].err_valid) log_event(lanes[i].err_field, base + p);
+      end
+    end
+  endfunction
+
+  // COMPARATORS AT ONE POSITION
+  function void step(int unsigned pos);
+    foreach (fired[c]) fired[c] = 0;
+    if (lanes.size() == 0 && markers.size() == 0) return;
+
+    // clears
+    foreach (markers[i]) begin
+      if (markers[i].pos != pos) continue;
+      if (markers[i].frame_start || markers[i].abort) begin
+        foreach (comparators[c]) comparators[c].end_frame();
+      end
+      if (markers[i].field != FIELD_NONE) begin
+        foreach (comparators[c]) comparators[c].clear_on_first(markers[i].field, 0, 1);
+      end
+    end
+    foreach (lanes[i]) begin
+      if (lanes[i].pos != pos) continue;
+      foreach (comparators[c]) begin
+        if (lanes[i].valid)
+          comparators[c].clear_on_first(lanes[i].field, lanes[i].occurrence, lanes[i].first);
+        if (lanes[i].err_valid) comparators[c].clear_on_first(lanes[i].err_field, 0, 1);
+      end
+    end
+
+    // bits, markers first
+    foreach (markers[i]) begin
+      if (markers[i].pos != pos || markers[i].field == FIELD_NONE) continue;
+      foreach (comparators[c]) begin
+        if (comparators[c].take_bit(markers[i].field, 0, 1, 0, 0, 1, 1, 1)) fired[c] = 1;
+      end
+    end
+    foreach (lanes[i]) begin
+      if (lanes[i].pos != pos) continue;
+      foreach (comparators[c]) begin
+        if (lanes[i].valid && comparators[c].take_bit(
+                lanes[i].field,
+                lanes[i].occurrence,
+                lanes[i].value,
+                lanes[i].weight,
+                lanes[i].width_m1,
+                lanes[i].first,
+                lanes[i].last,
+                lanes[i].msb_first
+            ))
+          fired[c] = 1;
+        if (lanes[i].err_valid && comparators[c].take_bit(lanes[i].err_field, 0, 1, 0, 0, 1, 1, 1))
+          fired[c] = 1;
+      end
+    end
+  endfunction
+
+  function bit level(int unsigned c);
+    return comparators[c].level;
+  endfunction
+
+  function bit has_events();
+    return lanes.size() != 0 || markers.size() != 0;
+  endfunction
+
+  function bit any_fired();
+    foreach (fired[c]) begin
+      if (fired[c]) return 1;
+    end
+    return 0;
+  endfunction
+
+endclass

@@ -1,0 +1,1074 @@
+module lvt_model_test;
+
+  import lvt_pkg::*;
+  import lvt_model_pkg::*;
+
+  localparam int unsigned WaveLength = 4096;
+  localparam int unsigned UartPeriod = 16;
+
+  // REGISTER OFFSETS
+  localparam int unsigned RegMode = 'h010;
+  localparam int unsigned RegGlitch = 'h100;
+  localparam int unsigned RegQualCtrl = 'h180;
+  localparam int unsigned RegQualMask = 'h184;
+  localparam int unsigned RegQualMargin = 'h188;
+  localparam int unsigned RegQualMin = 'h18C;
+  localparam int unsigned RegQualMax = 'h190;
+  localparam int unsigned QualStep = 'h20;
+  localparam int unsigned RegSlotProto = 'h200;
+  localparam int unsigned RegSlotLines = 'h204;
+  localparam int unsigned RegSlotPeriod = 'h208;
+  localparam int unsigned RegSlotSample = 'h20C;
+  localparam int unsigned RegSlotFrac = 'h210;
+  localparam int unsigned RegSlotSjw = 'h214;
+  localparam int unsigned RegSlotUart = 'h218;
+  localparam int unsigned RegSlotSpi = 'h21C;
+  localparam int unsigned RegCmpCtrl = 'h400;
+  localparam int unsigned RegCmpA = 'h404;
+  localparam int unsigned RegCmpB = 'h408;
+  localparam int unsigned RegCondCtrl = 'h500;
+  localparam int unsigned RegCondSlots = 'h504;
+  localparam int unsigned RegBranch = 'h600;
+  localparam int unsigned RegCounterLimit = 'h704;
+  localparam int unsigned RegTimerState = 'h740;
+  localparam int unsigned RegTimerLength = 'h744;
+  localparam int unsigned RegHoldoffCtrl = 'h780;
+  localparam int unsigned RegHoldoffLen = 'h784;
+
+  // SPI on clock 0, data 1, select 2 (active low), 8 bits MSB first, mode 0
+  localparam bit [31:0] SpiLines = 32'h0002_0100;
+  localparam bit [31:0] SpiByteMsbFirst = 32'h108;
+
+  lvt_build_t large_build = '{16, 16, 4, 8, 4, 2, 8, 3};
+  lvt_build_t small_build = '{4, 8, 2, 4, 2, 1, 4, 2};
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  bit wave[MaxChannels][WaveLength];
+  bit [31:0] regs[int unsigned];
+
+  // CHECKS
+  function automatic void check(string name, bit ok);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endfunction
+
+  function automatic void check_record(string name, lvt_model model, int unsigned index,
+                                       longint unsigned timestamp, int unsigned state,
+                                       int unsigned source, int unsigned field, int unsigned spc);
+    lvt_exp_record_t record;
+    if (index >= model.records.size()) begin
+      check($sformatf("%s: record %0d present", name, index), 0);
+      return;
+    end
+    record = model.records[index];
+    check($sformatf(
+          "%s: record %0d timestamp %0d (got %0d)", name, index, timestamp, record.timestamp),
+          record.timestamp == timestamp);
+    check($sformatf(
+          "%s: record %0d word %0d (got %0d)", name, index, timestamp / spc, record.word_index),
+          record.word_index == timestamp / spc);
+    check($sformatf("%s: record %0d state %0d (got %0d)", name, index, state, record.state),
+          record.state == state);
+    check($sformatf("%s: record %0d source %0d (got %0d)", name, index, source, record.source),
+          record.source == source);
+    check($sformatf("%s: record %0d field %0d (got %0d)", name, index, field, record.field),
+          record.field == field);
+  endfunction
+
+  // STIMULUS
+  function automatic void clear_wave(bit [MaxChannels-1:0] idle);
+    for (int ch = 0; ch < MaxChannels; ch++) begin
+      for (int n = 0; n < WaveLength; n++) wave[ch][n] = idle[ch];
+    end
+  endfunction
+
+  function automatic void set_level(int unsigned ch, int unsigned first, int unsigned count,
+                                    bit level);
+    for (int unsigned n = first; n < first + count; n++) wave[ch][n] = level;
+  endfunction
+
+  // 8N1 frame, least significant bit first
+  function automatic void uart_frame(int unsigned ch, int unsigned start, bit [7:0] data);
+    set_level(ch, start, UartPeriod, 0);
+    for (int j = 0; j < 8; j++) set_level(ch, start + UartPeriod * (j + 1), UartPeriod, data[j]);
+    set_level(ch, start + UartPeriod * 9, UartPeriod, 1);
+  endfunction
+
+  // mode 0, MSB first, select active low, 8 samples per clock period
+  function automatic void spi_word(int unsigned clock, int unsigned data, int unsigned select,
+                                   int unsigned start, bit [7:0] value);
+    set_level(select, start, 72, 0);
+    for (int j = 0; j < 8; j++) begin
+      set_level(data, start + 8 * j, 8, value[7-j]);
+      set_level(clock, start + 8 * j + 4, 4, 1);
+    end
+  endfunction
+
+  // 8N1 frame with its own bit length and a stop bit of stop_length samples
+  function automatic void uart_frame_timed(int unsigned ch, int unsigned start,
+                                           int unsigned bit_length, bit [7:0] data,
+                                           int unsigned stop_length);
+    set_level(ch, start, bit_length, 0);
+    for (int j = 0; j < 8; j++) set_level(ch, start + bit_length * (j + 1), bit_length, data[j]);
+    set_level(ch, start + bit_length * 9, stop_length, 1);
+  endfunction
+
+  // several words in one select, same timing as spi_word
+  function automatic void spi_words(int unsigned clock, int unsigned data, int unsigned select,
+                                    int unsigned start, bit [7:0] values[]);
+    set_level(select, start, 64 * values.size() + 8, 0);
+    foreach (values[w]) begin
+      for (int j = 0; j < 8; j++) begin
+        set_level(data, start + 64 * w + 8 * j, 8, values[w][7-j]);
+        set_level(clock, start + 64 * w + 8 * j + 4, 4, 1);
+      end
+    end
+  endfunction
+
+  function automatic void push_words(lvt_model model, int unsigned first, int unsigned count,
+                                     int unsigned spc);
+    lvt_word_t word;
+    for (int unsigned w = first; w < first + count; w++) begin
+      word = '0;
+      for (int ch = 0; ch < MaxChannels; ch++) begin
+        for (int unsigned k = 0; k < spc; k++) word[ch][k] = wave[ch][w*spc+k];
+      end
+      model.push_word(word);
+    end
+  endfunction
+
+  // CONFIGURATIONS
+  function automatic void uart_setup();
+    regs.delete();
+    regs[RegSlotProto]  = PROTO_UART;
+    regs[RegSlotLines]  = 0;
+    regs[RegSlotPeriod] = UartPeriod;
+    regs[RegSlotSample] = UartPeriod / 2;
+  endfunction
+
+  function automatic bit [31:0] cmp_ctrl(int unsigned kind, int unsigned field, bit any,
+                                         int unsigned occurrence);
+    return 32'd1 | (kind << 1) | (field << 8) | (32'(any) << 16) | (occurrence << 20);
+  endfunction
+
+  function automatic void condition(int unsigned k, int unsigned slot, int unsigned mask);
+    regs[RegCondCtrl+'h10*k]  = 32'h1 | (32'h1 << (4 + slot));
+    regs[RegCondSlots+'h10*k] = mask << (8 * slot);
+  endfunction
+
+  function automatic bit [31:0] branch(int unsigned kind, int unsigned index, int unsigned action,
+                                       int unsigned target);
+    return 32'd1 | (kind << 1) | (index << 4) | (action << 16) | (target << 20);
+  endfunction
+
+  function automatic void commit_ok(string name, lvt_model model);
+    bit [11:0] err_addr;
+    check($sformatf("%s: commit accepted", name), model.commit(regs, err_addr));
+  endfunction
+
+  // CASES
+  // The 0x41 frame starts at sample B0 = start. Bit i is decided at
+  // start + 8 + 16 i, and data bit 7 (i = 8) is the last masked bit, so the
+  // record carries start + 136 (236 for a start at 100).
+  task automatic uart_equal(lvt_build_t build, string name, int unsigned start,
+                            int unsigned channel, bit invert);
+    lvt_model model = new(build);
+    longint unsigned expected = start + 136;
+    uart_setup();
+    regs[RegSlotLines] = (channel << 8) | (32'(invert) << 12);
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h41;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    clear_wave('1);
+    uart_frame(channel, start, 'h41);
+    if (invert) begin
+      for (int n = 0; n < WaveLength; n++) wave[channel][n] = !wave[channel][n];
+    end
+    push_words(model, 0, 640 / build.spc, build.spc);
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, expected, 0, 0, UART_DATA, build.spc);
+    check($sformatf("%s: re-armed at %0d", name, expected + 16),
+          model.rearm_count() == 1 && model.last_rearm_ts() == expected + 16);
+    check($sformatf("%s: armed", name), model.arm_state() == ARM_ARMED);
+  endtask
+
+  // 0x41 against 0x40 differs in data bit 0, decided at 124
+  task automatic uart_not_equal();
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_NE, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h40;
+    regs[RegCmpB] = 'hFF;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA+'h10] = 'h42;
+    regs[RegCmpB+'h10] = 'hFF;
+    condition(0, 0, 'b01);
+    condition(1, 0, 'b10);
+    regs[RegBranch]   = branch(BR_COND, 1, ACT_TRIGGER, 0);
+    regs[RegBranch+4] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("uart not-equal", model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h41);
+    push_words(model, 0, 40, 16);
+    check($sformatf("uart not-equal: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("uart not-equal", model, 0, 124, 0, 0, UART_DATA, 16);
+  endtask
+
+  // 0xA5 clocked on rising edges at 44 + 8 j, last bit at 100
+  task automatic spi_equal();
+    lvt_model model = new(large_build);
+    regs.delete();
+    regs[RegSlotProto] = PROTO_SPI;
+    regs[RegSlotLines] = SpiLines;
+    regs[RegSlotSpi] = SpiByteMsbFirst;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, SPI_WORD, 0, 0);
+    regs[RegCmpA] = 'hA5;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("spi equal", model);
+    clear_wave(16'h0004);
+    spi_word(0, 1, 2, 40, 'hA5);
+    push_words(model, 0, 20, 16);
+    check($sformatf("spi equal: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("spi equal", model, 0, 100, 0, 0, SPI_WORD, 16);
+  endtask
+
+  // 0xA0..0xAF is settled by the four high bits, the fourth at 68
+  task automatic spi_range();
+    lvt_model model = new(large_build);
+    regs.delete();
+    regs[RegSlotProto] = PROTO_SPI;
+    regs[RegSlotLines] = SpiLines;
+    regs[RegSlotSpi] = SpiByteMsbFirst;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_IN_RANGE, SPI_WORD, 1, 0);
+    regs[RegCmpA] = 'hA0;
+    regs[RegCmpB] = 'hAF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("spi range", model);
+    clear_wave(16'h0004);
+    spi_word(0, 1, 2, 40, 'hA5);
+    push_words(model, 0, 20, 16);
+    check($sformatf("spi range: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("spi range", model, 0, 68, 0, 0, SPI_WORD, 16);
+  endtask
+
+  // 0x42, 0x41, 0x42 back to back from 100: only the last frame triggers
+  task automatic two_states();
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h41;
+    regs[RegCmpB] = 'hFF;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA+'h10] = 'h42;
+    regs[RegCmpB+'h10] = 'hFF;
+    condition(0, 0, 'b01);
+    condition(1, 0, 'b10);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_ADVANCE, 1);
+    regs[RegBranch+'h10] = branch(BR_COND, 1, ACT_TRIGGER, 0);
+    commit_ok("two states", model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h42);
+    uart_frame(0, 260, 'h41);
+    uart_frame(0, 420, 'h42);
+    push_words(model, 0, 40, 16);
+    check($sformatf("two states: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("two states", model, 0, 556, 1, 0, UART_DATA, 16);
+  endtask
+
+  // Frames at 100 and 260 decide at 236 and 396. A holdoff of 160 re-arms at
+  // 396, where the second match must trigger. One sample more misses it.
+  task automatic time_holdoff(int unsigned length, bit second);
+    string name = $sformatf("time holdoff %0d", length);
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h41;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    regs[RegHoldoffLen] = length;
+    commit_ok(name, model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h41);
+    uart_frame(0, 260, 'h41);
+    push_words(model, 0, 30, 16);
+    check($sformatf("%s: records (got %0d)", name, model.records.size()),
+          model.records.size() == (second ? 2 : 1));
+    check_record(name, model, 0, 236, 0, 0, UART_DATA, 16);
+    if (second) check_record(name, model, 1, 396, 0, 0, UART_DATA, 16);
+    check($sformatf("%s: re-arm at %0d (got %0d)", name, 236 + length, model.last_rearm_ts()),
+          model.rearm_count() == 1 && model.last_rearm_ts() == 236 + length);
+  endtask
+
+  // With one event of holdoff the second frame is counted, not judged, and
+  // re-arms at 397. The third frame triggers at 556.
+  task automatic event_holdoff();
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h41;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    regs[RegHoldoffCtrl] = 32'h1;
+    commit_ok("event holdoff", model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h41);
+    uart_frame(0, 260, 'h41);
+    uart_frame(0, 420, 'h41);
+    push_words(model, 0, 40, 16);
+    check($sformatf("event holdoff: two records (got %0d)", model.records.size()),
+          model.records.size() == 2);
+    check_record("event holdoff", model, 0, 236, 0, 0, UART_DATA, 16);
+    check_record("event holdoff", model, 1, 556, 0, 0, UART_DATA, 16);
+    check($sformatf("event holdoff: re-arm at 397 (got %0d)", model.last_rearm_ts()),
+          model.rearm_count() == 1 && model.last_rearm_ts() == 397);
+    check("event holdoff: in holdoff", model.arm_state() == ARM_HOLDOFF);
+  endtask
+
+  // Bits of 17 samples against T = 16. Every bit edge lies 1 after Bn, so
+  // with SJW 2 bit k starts at 100 + 17 k and bit 8 is decided at 244. With
+  // SJW 0 nothing moves and bit 8 is decided at 236.
+  task automatic uart_resync(int unsigned sjw, longint unsigned expected);
+    string name = $sformatf("uart resync sjw %0d", sjw);
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegSlotSjw] = sjw;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h55;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    clear_wave('1);
+    uart_frame_timed(0, 100, 17, 'h55, 17);
+    push_words(model, 0, 40, 16);
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, expected, 0, 0, UART_DATA, 16);
+  endtask
+
+  // Bits of 18 samples, SJW 1. Each edge is clamped to Bn + 1, so bit k for
+  // k = 1..7 starts at 100 + 17 k. The edge at 244 misses the window of bit 8
+  // (ends at 243), which samples data bit 6 again and gives 0xD5. The same
+  // edge is then early for the stop bit (ph = -7), which starts at 250 and is
+  // decided low at 258, a framing error.
+  task automatic uart_clamp();
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegSlotSjw] = 1;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'hD5;
+    regs[RegCmpB] = 'hFF;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, UART_FRAME_ERR, 1, 0);
+    regs[RegCmpA+'h10] = 1;
+    regs[RegCmpB+'h10] = 1;
+    condition(0, 0, 'b01);
+    condition(1, 0, 'b10);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_ADVANCE, 1);
+    regs[RegBranch+'h10] = branch(BR_COND, 1, ACT_TRIGGER, 0);
+    commit_ok("uart clamp", model);
+    clear_wave('1);
+    uart_frame_timed(0, 100, 18, 'h55, 18);
+    push_words(model, 0, 40, 16);
+    check($sformatf("uart clamp: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("uart clamp", model, 0, 258, 1, 0, UART_FRAME_ERR, 16);
+  endtask
+
+  // T = 8, SP = 1. Frame 1 starts at 100 and its stop bit is decided at 173.
+  // Frame 2 starts at 174, so its start decision (175) moves to 179 while B0
+  // stays 174. Data bit 0 is then decided at max(183, 185) = 185. A B0 moved
+  // to 178 would give 187.
+  task automatic uart_floor();
+    lvt_model model = new(large_build);
+    regs.delete();
+    regs[RegSlotProto] = PROTO_UART;
+    regs[RegSlotPeriod] = 8;
+    regs[RegSlotSample] = 1;
+    regs[RegSlotSjw] = 0;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h01;
+    regs[RegCmpB] = 'h01;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("uart floor", model);
+    clear_wave('1);
+    set_level(0, 100, 8, 0);
+    for (int j = 0; j < 8; j++) set_level(0, 108 + 8 * j, 8, j == 0 || j == 6);
+    set_level(0, 172, 2, 1);
+    set_level(0, 174, 8, 0);
+    for (int j = 0; j < 8; j++) set_level(0, 182 + 8 * j, 8, j == 0 || j == 6);
+    push_words(model, 0, 30, 16);
+    check($sformatf("uart floor: two records (got %0d)", model.records.size()),
+          model.records.size() == 2);
+    check_record("uart floor", model, 0, 109, 0, 0, UART_DATA, 16);
+    check_record("uart floor", model, 1, 185, 0, 0, UART_DATA, 16);
+  endtask
+
+  // A 3-sample high pulse over the start-bit sample point (107..109) is a
+  // false start unless the channel filter (N = 4) removes it.
+  task automatic glitch_filter();
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegGlitch] = 4;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h41;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("glitch filter", model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h41);
+    set_level(0, 107, 3, 1);
+    push_words(model, 0, 40, 16);
+    check($sformatf("glitch filter: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("glitch filter", model, 0, 236, 0, 0, UART_DATA, 16);
+  endtask
+
+  // Select released at 72 after four bits. The word comparator (low nibble,
+  // decided at the last bit) never decides, and the abort event triggers.
+  task automatic spi_abort();
+    lvt_model model = new(large_build);
+    regs.delete();
+    regs[RegSlotProto] = PROTO_SPI;
+    regs[RegSlotLines] = SpiLines;
+    regs[RegSlotSpi] = SpiByteMsbFirst;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, SPI_WORD, 1, 0);
+    regs[RegCmpA] = 'hA5;
+    regs[RegCmpB] = 'h0F;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, SPI_CS_ABORT, 1, 0);
+    regs[RegCmpA+'h10] = 1;
+    regs[RegCmpB+'h10] = 1;
+    condition(0, 0, 'b01);
+    condition(1, 0, 'b10);
+    regs[RegBranch]   = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    regs[RegBranch+4] = branch(BR_COND, 1, ACT_TRIGGER, 0);
+    commit_ok("spi abort", model);
+    clear_wave(16'h0004);
+    spi_word(0, 1, 2, 40, 'hA5);
+    set_level(2, 72, 100, 1);
+    set_level(0, 72, 100, 0);
+    push_words(model, 0, 20, 16);
+    check($sformatf("spi abort: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("spi abort", model, 0, 72, 0, 0, SPI_CS_ABORT, 16);
+  endtask
+
+  // Rising clock edges at 44 and 48: the second is under the floor and
+  // gives BITRATE_ERR at 48.
+  task automatic spi_rate_error();
+    lvt_model model = new(large_build);
+    regs.delete();
+    regs[RegSlotProto] = PROTO_SPI;
+    regs[RegSlotLines] = SpiLines;
+    regs[RegSlotSpi] = SpiByteMsbFirst;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, BITRATE_ERR, 1, 0);
+    regs[RegCmpA] = 1;
+    regs[RegCmpB] = 1;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("spi rate error", model);
+    clear_wave(16'h0004);
+    set_level(2, 40, 60, 0);
+    set_level(0, 44, 2, 1);
+    set_level(0, 48, 2, 1);
+    push_words(model, 0, 20, 16);
+    check($sformatf("spi rate error: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("spi rate error", model, 0, 48, 0, 0, BITRATE_ERR, 16);
+  endtask
+
+  // Word 0 == 0x12 AND word 1 == 0x34 in one slot term. The level of word 0
+  // survives the first bit of word 1, so the AND completes at 164.
+  task automatic spi_two_words(bit [7:0] first_word, int unsigned expected_records);
+    string name = $sformatf("spi words 0x%0h 0x34", first_word);
+    lvt_model model = new(large_build);
+    bit [7:0] values[] = '{first_word, 8'h34};
+    regs.delete();
+    regs[RegSlotProto] = PROTO_SPI;
+    regs[RegSlotLines] = SpiLines;
+    regs[RegSlotSpi] = SpiByteMsbFirst;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, SPI_WORD, 0, 0);
+    regs[RegCmpA] = 'h12;
+    regs[RegCmpB] = 'hFF;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, SPI_WORD, 0, 1);
+    regs[RegCmpA+'h10] = 'h34;
+    regs[RegCmpB+'h10] = 'hFF;
+    regs[RegCondCtrl] = 32'h11;
+    regs[RegCondSlots] = 32'h13;
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    clear_wave(16'h0004);
+    spi_words(0, 1, 2, 40, values);
+    push_words(model, 0, 20, 16);
+    check($sformatf("%s: records (got %0d)", name, model.records.size()),
+          model.records.size() == expected_records);
+    if (expected_records != 0) check_record(name, model, 0, 164, 0, 0, SPI_WORD, 16);
+  endtask
+
+  // Limit 2 on the 0x41 condition: the second frame (396) triggers.
+  task automatic counter_limit();
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h41;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegCounterLimit] = 2;
+    regs[RegBranch] = branch(BR_COUNTER, 0, ACT_TRIGGER, 0);
+    commit_ok("counter", model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h41);
+    uart_frame(0, 260, 'h41);
+    push_words(model, 0, 30, 16);
+    check($sformatf("counter: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("counter", model, 0, 396, 0, 0, UART_DATA, 16);
+  endtask
+
+  // State 1 is entered at 237 with timer 0 bound to it. Length 100 times out
+  // at 337. Length 200 keeps the frame at 396 within the window.
+  task automatic timer_window(bit inside_window);
+    string name = inside_window ? "timer within" : "timer timeout";
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h41;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegTimerState] = 1;
+    regs[RegTimerLength] = inside_window ? 200 : 100;
+    regs[RegBranch] = branch(BR_COND, 0, ACT_ADVANCE, 1);
+    if (inside_window)
+      regs[RegBranch+'h10] = branch(BR_COND, 0, ACT_TRIGGER, 0) | (WIN_WITHIN << 8);
+    else regs[RegBranch+'h10] = branch(BR_TIMEOUT, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h41);
+    uart_frame(0, 260, 'h41);
+    push_words(model, 0, 30, 16);
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    if (inside_window) check_record(name, model, 0, 396, 1, 0, UART_DATA, 16);
+    else check_record(name, model, 0, 337, 1, SrcTimer0, TIMER0, 16);
+  endtask
+
+  // BURST OF EVENTS IN ONE WORD
+  // Four SPI slots with 4-bit words start a word at 112, 114, 116 and 118,
+  // and slot 0 drops a clock edge at 115 (BITRATE_ERR). Condition 0 is the OR
+  // of all of them, so it fires five times in word 7.
+  function automatic void burst_setup();
+    regs.delete();
+    for (int s = 0; s < 4; s++) begin
+      regs[RegSlotProto+'h40*s] = PROTO_SPI;
+      regs[RegSlotLines+'h40*s] = s | (4 << 8) | (5 << 16);
+      regs[RegSlotSpi+'h40*s] = 4;
+      regs[RegCmpCtrl+'h40*s] = cmp_ctrl(CMP_MASK_EQ, SPI_WORD, 1, 0);
+      regs[RegCmpB+'h40*s] = 0;
+    end
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, BITRATE_ERR, 1, 0);
+    regs[RegCmpB+'h10] = 0;
+    regs[RegCondCtrl] = 32'hF1;
+    regs[RegCondSlots] = 32'h0101_0103;
+  endfunction
+
+  function automatic void burst_wave();
+    clear_wave(16'h0020);
+    set_level(5, 100, 40, 0);
+    for (int s = 0; s < 4; s++) set_level(s, 112 + 2 * s, 2, 1);
+    set_level(0, 115, 2, 1);
+  endfunction
+
+  // States 0 to 3 advance on every event and state 4 triggers. The fifth
+  // event (118) is not evaluated, so no trigger follows.
+  task automatic overrun();
+    lvt_model model = new(large_build);
+    burst_setup();
+    for (int st = 0; st < 4; st++)
+      regs[RegBranch+'h10*st] = branch(BR_COND, 0, ACT_ADVANCE, st + 1);
+    regs[RegBranch+'h40] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("overrun", model);
+    burst_wave();
+    push_words(model, 0, 12, 16);
+    check($sformatf("overrun: no record (got %0d)", model.records.size()),
+          model.records.size() == 0);
+    check("overrun: sticky overrun", model.overrun_seen());
+    check($sformatf("overrun: state 4 (got %0d)", model.seq_state()), model.seq_state() == 4);
+  endtask
+
+  // With state 3 triggering, the fourth step is the trigger at 116 (slot 2)
+  task automatic four_steps();
+    lvt_model model = new(large_build);
+    burst_setup();
+    for (int st = 0; st < 3; st++)
+      regs[RegBranch+'h10*st] = branch(BR_COND, 0, ACT_ADVANCE, st + 1);
+    regs[RegBranch+'h30] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("four steps", model);
+    burst_wave();
+    push_words(model, 0, 12, 16);
+    check($sformatf("four steps: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("four steps", model, 0, 116, 3, 2, SPI_WORD, 16);
+    check("four steps: no overrun", !model.overrun_seen());
+  endtask
+
+  // Counter limits 1, 2 and 3 reached inside word 7 at 112, 114 and 115
+  task automatic counter_burst(int unsigned limit, longint unsigned expected, int unsigned source,
+                               int unsigned field);
+    string name = $sformatf("counter burst limit %0d", limit);
+    lvt_model model = new(large_build);
+    burst_setup();
+    regs[RegCounterLimit] = limit;
+    regs[RegBranch] = branch(BR_COUNTER, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    burst_wave();
+    push_words(model, 0, 12, 16);
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, expected, 0, source, field, 16);
+  endtask
+
+  // A commit after the word deciding 0x41 (word 14) is pushed drops it. The
+  // frame at 400 decides in the new epoch at 536.
+  task automatic commit_flush();
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h41;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("commit flush", model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h41);
+    uart_frame(0, 400, 'h41);
+    push_words(model, 0, 15, 16);
+    commit_ok("commit flush second", model);
+    push_words(model, 15, 25, 16);
+    check($sformatf("commit flush: one record (got %0d)", model.records.size()),
+          model.records.size() == 1);
+    check_record("commit flush", model, 0, 536, 0, 0, UART_DATA, 16);
+  endtask
+
+  // DISARM after the deciding word, and single shot over two frames
+  task automatic disarm_and_single_shot();
+    lvt_model model = new(large_build);
+    lvt_model single = new(large_build);
+    uart_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h41;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("disarm", model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h41);
+    uart_frame(0, 260, 'h41);
+    push_words(model, 0, 15, 16);
+    model.disarm();
+    push_words(model, 15, 25, 16);
+    check($sformatf("disarm: no record (got %0d)", model.records.size()),
+          model.records.size() == 0);
+    check("disarm: disarmed", model.arm_state() == ARM_DISARMED);
+
+    regs[RegMode] = 1;
+    commit_ok("single shot", single);
+    push_words(single, 0, 40, 16);
+    check($sformatf("single shot: one record (got %0d)", single.records.size()),
+          single.records.size() == 1);
+    check_record("single shot", single, 0, 236, 0, 0, UART_DATA, 16);
+    check("single shot: done", single.arm_state() == ARM_DONE);
+  endtask
+
+  // High pulses on channel 5: 50..57 (width 8) and 100..119 (width 20).
+  // LESS than 10 reports at 58, INSIDE 15..25 at 120.
+  task automatic pulse_width(int unsigned mode, longint unsigned expected);
+    string name = $sformatf("pulse width mode %0d", mode);
+    lvt_model model = new(large_build);
+    regs.delete();
+    regs[RegQualCtrl] = QUAL_PULSE | (5 << 12) | (mode << 20);
+    regs[RegQualMin]  = (mode == PULSE_LESS) ? 10 : 15;
+    regs[RegQualMax]  = 25;
+    regs[RegCondCtrl] = 32'h101;
+    regs[RegBranch]   = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    clear_wave('0);
+    set_level(5, 50, 8, 1);
+    set_level(5, 100, 20, 1);
+    push_words(model, 0, 12, 16);
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, expected, 0, SrcQual0, QUAL0, 16);
+  endtask
+
+  // Clock (channel 0) rises at 40, 80 and 120, and data channels 1 and 2
+  // change at 37, 82 and 130. SETUP 4 fails at 40 (40 - 37 = 3). HOLD 3
+  // fails at 82 (ETP 81, 81 - 80 = 1). The edge at 120 passes both.
+  task automatic setup_hold();
+    lvt_model model = new(large_build);
+    regs.delete();
+    regs[RegQualCtrl+QualStep] = QUAL_SETUP_HOLD;
+    regs[RegQualMask+QualStep] = 'b110;
+    regs[RegQualMargin+QualStep] = 4 | (3 << 8);
+    regs[RegCondCtrl] = 32'h201;
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok("setup hold", model);
+    clear_wave('0);
+    set_level(0, 40, 4, 1);
+    set_level(0, 80, 4, 1);
+    set_level(0, 120, 4, 1);
+    set_level(1, 37, 200, 1);
+    set_level(2, 82, 48, 1);
+    push_words(model, 0, 12, 16);
+    check($sformatf("setup hold: two records (got %0d)", model.records.size()),
+          model.records.size() == 2);
+    check_record("setup hold", model, 0, 40, 0, SrcQual0 + 1, QUAL1, 16);
+    check_record("setup hold", model, 1, 82, 0, SrcQual0 + 1, QUAL1, 16);
+  endtask
+
+  // Random 8N1 frames with the transmitter up to 3% off the nominal period.
+  // The record must fall inside the transmitted data bit 7.
+  task automatic uart_random(int unsigned frames);
+    int unsigned errors = 0;
+    for (int unsigned i = 0; i < frames; i++) begin
+      lvt_model model = new(large_build);
+      int unsigned period = $urandom_range(8, 60);
+      int unsigned fraction = $urandom_range(0, 255);
+      real nominal = period + fraction / 256.0;
+      int mismatch = $urandom_range(0, 600);  // 0.01% steps from -3% to +3%
+      real actual = nominal * (1.0 + (mismatch - 300) / 10000.0);
+      int unsigned start = $urandom_range(20, 60);
+      bit [7:0] data = $urandom();
+      int unsigned sjw = $urandom_range(0, (period - 6 < 4) ? period - 6 : 4);
+      int unsigned first_sample;
+      int unsigned last_sample;
+
+      regs.delete();
+      regs[RegSlotProto] = PROTO_UART;
+      regs[RegSlotPeriod] = period;
+      regs[RegSlotSample] = period / 2;
+      regs[RegSlotFrac] = fraction | (fraction << 8);
+      regs[RegSlotSjw] = sjw;
+      regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+      regs[RegCmpA] = data;
+      regs[RegCmpB] = 'hFF;
+      condition(0, 0, 'b1);
+      regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+      commit_ok("uart random", model);
+
+      clear_wave('1);
+      for (int j = 0; j < 10; j++) begin
+        first_sample = start + int'($floor(actual * j));
+        last_sample  = start + int'($floor(actual * (j + 1)));
+        set_level(0, first_sample, last_sample - first_sample,
+                  (j == 0) ? 1'b0 : (j == 9) ? 1'b1 : data[j-1]);
+      end
+      push_words(model, 0, (start + int'(actual * 12)) / 16 + 2, 16);
+
+      first_sample = start + int'($floor(actual * 8));
+      last_sample  = start + int'($floor(actual * 9));
+      if (model.records.size() != 1 || model.records[0].timestamp < first_sample ||
+          model.records[0].timestamp >= last_sample) begin
+        errors++;
+        $display("uart random: T %0.3f, actual %0.3f, SJW %0d, data 0x%0h, %0d records", nominal,
+                 actual, sjw, data, model.records.size());
+      end
+    end
+    check($sformatf("uart random: %0d frames decoded (%0d wrong)", frames, errors), errors == 0);
+  endtask
+
+  // Random SPI words in every mode. The last bit is taken at the last
+  // sampling edge, which gives the record exactly.
+  task automatic spi_random(int unsigned words);
+    int unsigned errors = 0;
+    for (int unsigned i = 0; i < words; i++) begin
+      lvt_model model = new(large_build);
+      int unsigned bits = $urandom_range(4, 32);
+      int unsigned half = $urandom_range(3, 12);
+      bit cpol = $urandom();
+      bit cpha = $urandom();
+      bit msb_first = $urandom();
+      bit cs_high = $urandom();
+      int unsigned select_start = $urandom_range(20, 40);
+      bit [31:0] value = $urandom();
+      bit [31:0] mask = (bits == 32) ? '1 : (32'd1 << bits) - 1;
+      longint unsigned expected;
+      int unsigned index;
+      int unsigned leading;
+
+      value &= mask;
+      regs.delete();
+      regs[RegSlotProto] = PROTO_SPI;
+      regs[RegSlotLines] = 32'h0007_0503;
+      regs[RegSlotSpi] = bits | (32'(msb_first) << 8) | (32'(cpol) << 9) | (32'(cpha) << 10) |
+          (32'(cs_high) << 11);
+      regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, SPI_WORD, 0, 0);
+      regs[RegCmpA] = value;
+      regs[RegCmpB] = mask;
+      condition(0, 0, 'b1);
+      regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+      commit_ok("spi random", model);
+
+      clear_wave('0);
+      set_level(3, 0, WaveLength, cpol);
+      set_level(7, 0, WaveLength, !cs_high);
+      set_level(7, select_start, 2 * half * bits + half, cs_high);
+      for (int j = 0; j < int'(bits); j++) begin
+        leading = select_start + half + 2 * half * j;
+        index   = msb_first ? bits - 1 - j : j;
+        set_level(5, cpha ? leading : leading - half, 2 * half, value[index]);
+        set_level(3, leading, half, !cpol);
+      end
+      expected = select_start + half + 2 * half * (bits - 1) + (cpha ? half : 0);
+      push_words(model, 0, (select_start + 2 * half * bits) / 16 + 4, 16);
+
+      if (model.records.size() != 1 || model.records[0].timestamp != expected) begin
+        errors++;
+        $display("spi random: %0d bits, half %0d, mode %0d%0d, value 0x%0h, %0d records", bits,
+                 half, cpol, cpha, value, model.records.size());
+      end
+    end
+    check($sformatf("spi random: %0d words decoded (%0d wrong)", words, errors), errors == 0);
+  endtask
+
+  // 8E1. The 0x41 frame at 100 carries parity 1 where even parity needs 0,
+  // decided at 252. A low line from 400 is a break, reported at its stop bit
+  // (400 + 8 + 16 * 10 = 568).
+  task automatic parity_and_break();
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegSlotUart] = 8 | (PARITY_EVEN << 4);
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_PARITY_ERR, 1, 0);
+    regs[RegCmpB] = 0;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, UART_BREAK, 1, 0);
+    regs[RegCmpB+'h10] = 0;
+    condition(0, 0, 'b01);
+    condition(1, 0, 'b10);
+    regs[RegBranch]   = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    regs[RegBranch+4] = branch(BR_COND, 1, ACT_TRIGGER, 0);
+    commit_ok("parity and break", model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h41);
+    set_level(0, 244, UartPeriod, 1);
+    set_level(0, 260, UartPeriod, 1);
+    set_level(0, 400, 200, 0);
+    push_words(model, 0, 45, 16);
+    check($sformatf("parity and break: two records (got %0d)", model.records.size()),
+          model.records.size() == 2);
+    check_record("parity and break", model, 0, 252, 0, 0, UART_PARITY_ERR, 16);
+    check_record("parity and break", model, 1, 568, 0, 0, UART_BREAK, 16);
+  endtask
+
+  function automatic void check_entry(string name, const ref lvt_model_field_t entries[$],
+                                      input int unsigned index, input field_id_e field,
+                                      input int unsigned occurrence, input bit [31:0] value,
+                                      input longint first_sample, input longint last_sample);
+    string entry_name = $sformatf("%s: entry %0d", name, index);
+    lvt_model_field_t entry;
+    if (index >= entries.size()) begin
+      check($sformatf("%s present", entry_name), 0);
+      return;
+    end
+    entry = entries[index];
+    check($sformatf("%s field %s (got %s)", entry_name, field.name(), entry.field.name()),
+          entry.field == field);
+    check($sformatf("%s occurrence %0d (got %0d)", entry_name, occurrence, entry.occurrence),
+          entry.occurrence == occurrence);
+    check($sformatf("%s value 0x%0h (got 0x%0h)", entry_name, value, entry.value),
+          entry.value == value);
+    check($sformatf("%s first sample %0d (got %0d)", entry_name, first_sample, entry.first_sample),
+          entry.first_sample == first_sample);
+    check($sformatf("%s last sample %0d (got %0d)", entry_name, last_sample, entry.last_sample),
+          entry.last_sample == last_sample);
+  endfunction
+
+  // Same streams as parity_and_break, spi_abort and spi_two_words, read
+  // back through the field log.
+  task automatic field_log();
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    bit [7:0] values[] = '{'h12, 'h34};
+
+    uart_setup();
+    regs[RegSlotUart] = 8 | (PARITY_EVEN << 4);
+    commit_ok("field log uart", model);
+    model.log_fields(1);
+    clear_wave('1);
+    uart_frame(0, 100, 'h41);
+    set_level(0, 244, UartPeriod, 1);
+    set_level(0, 260, UartPeriod, 1);
+    set_level(0, 400, 200, 0);
+    push_words(model, 0, 45, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("field log uart: 6 entries (got %0d)", entries.size()), entries.size() == 6);
+    check_entry("field log uart", entries, 0, UART_DATA, 0, 'h41, 124, 236);
+    check_entry("field log uart", entries, 1, UART_PARITY, 0, 1, 252, 252);
+    check_entry("field log uart", entries, 2, UART_PARITY_ERR, 0, 1, 252, 252);
+    check_entry("field log uart", entries, 3, UART_DATA, 0, 0, 424, 536);
+    check_entry("field log uart", entries, 4, UART_PARITY, 0, 0, 552, 552);
+    check_entry("field log uart", entries, 5, UART_BREAK, 0, 1, 568, 568);
+    check("field log uart: no error flag on data", !entries[0].error && entries[2].error);
+
+    model = new(large_build);
+    regs.delete();
+    regs[RegSlotProto] = PROTO_SPI;
+    regs[RegSlotLines] = SpiLines;
+    regs[RegSlotSpi]   = SpiByteMsbFirst;
+    commit_ok("field log spi", model);
+    model.log_fields(1);
+    clear_wave(16'h0004);
+    spi_word(0, 1, 2, 40, 'hA5);
+    set_level(2, 72, 100, 1);
+    set_level(0, 72, 100, 0);
+    spi_words(0, 1, 2, 200, values);
+    push_words(model, 0, 40, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("field log spi: 3 entries (got %0d)", entries.size()), entries.size() == 3);
+    check_entry("field log spi", entries, 0, SPI_CS_ABORT, 0, 1, 72, 72);
+    check_entry("field log spi", entries, 1, SPI_WORD, 0, 'h12, 204, 260);
+    check_entry("field log spi", entries, 2, SPI_WORD, 1, 'h34, 268, 324);
+    model.take_field_log(0, entries);
+    check("field log spi: emptied by take", entries.size() == 0);
+  endtask
+
+  task automatic refused_commit();
+    lvt_model model = new(large_build);
+    lvt_model small_model = new(small_build);
+    bit [11:0] err_addr;
+
+    regs.delete();
+    regs[RegGlitch+4*2] = 17;
+    regs[RegCounterLimit] = 0;
+    regs[RegSlotPeriod+'h40] = 7;
+    check("refused: glitch 17 refused", !model.commit(regs, err_addr));
+    check($sformatf("refused: address 0x108 (got 0x%0h)", err_addr), err_addr == 'h108);
+    check("refused: still disarmed", model.arm_state() == ARM_DISARMED);
+
+    regs.delete();
+    regs[RegSlotSjw] = 3;
+    regs[RegCounterLimit] = 32'h0100_0001;
+    check("refused: period minus SJW refused", !model.commit(regs, err_addr));
+    check($sformatf("refused: SJW rule at 0x208 (got 0x%0h)", err_addr), err_addr == 'h208);
+
+    regs.delete();
+    regs[RegSlotSample+'h40] = 8;
+    regs[RegSlotSample] = 0;
+    regs[RegSlotFrac] = 32'h0000_FF00;
+    check("refused: sample point below 1.0 refused", !model.commit(regs, err_addr));
+    check($sformatf("refused: SP floor at 0x20c (got 0x%0h)", err_addr), err_addr == 'h20C);
+
+    regs.delete();
+    regs[RegSlotSample+'h40] = 8;
+    check("refused: sample point at T refused", !model.commit(regs, err_addr));
+    check($sformatf("refused: SP < T at 0x248 (got 0x%0h)", err_addr), err_addr == 'h248);
+
+    regs.delete();
+    regs[RegSlotSample] = 0;
+    regs[RegSlotSjw] = 3;
+    check("refused: SP and SJW refused", !model.commit(regs, err_addr));
+    check($sformatf("refused: SJW before SP at 0x208 (got 0x%0h)", err_addr), err_addr == 'h208);
+
+    regs.delete();
+    regs[RegTimerLength+4] = 0;
+    regs[RegTimerLength]   = 15;
+    check("refused: timer of 15 refused", !model.commit(regs, err_addr));
+    check($sformatf("refused: timer at 0x744 (got 0x%0h)", err_addr), err_addr == 'h744);
+
+    regs.delete();
+    regs[RegHoldoffLen+4] = 0;
+    regs[RegHoldoffLen]   = 7;
+    check("refused: holdoff of 7 refused", !model.commit(regs, err_addr));
+    check($sformatf("refused: holdoff at 0x784 (got 0x%0h)", err_addr), err_addr == 'h784);
+
+    // window timer 1 is absent from the small build
+    regs.delete();
+    regs[RegBranch+8] = branch(BR_COND, 0, ACT_TRIGGER, 0) | (1 << 12);
+    check("refused: unused window timer accepted", small_model.commit(regs, err_addr));
+    regs[RegBranch+8] |= WIN_WITHIN << 8;
+    check("refused: window on timer 1 refused", !small_model.commit(regs, err_addr));
+    check($sformatf("refused: window at 0x608 (got 0x%0h)", err_addr), err_addr == 'h608);
+
+    regs.delete();
+    regs[RegBranch+4] = branch(BR_COND, 0, ACT_ADVANCE, 5);
+    check("refused: small build target refused", !small_model.commit(regs, err_addr));
+    check($sformatf("refused: address 0x604 (got 0x%0h)", err_addr), err_addr == 'h604);
+
+    regs.delete();
+    regs[RegSlotPeriod] = 32'h0100_0000;
+    regs[RegSlotSjw] = 32'h00FF_FFFA;
+    check("refused: 2^24 period accepted", model.commit(regs, err_addr));
+    check("refused: armed after good commit", model.arm_state() == ARM_ARMED);
+
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, 7, 0, 0);
+    check("refused: undefined field refused", !model.commit(regs, err_addr));
+    check($sformatf("refused: address 0x410 (got 0x%0h)", err_addr), err_addr == 'h410);
+    check("refused: still armed", model.arm_state() == ARM_ARMED);
+  endtask
+
+  initial begin
+    uart_equal(large_build, "uart equal large", 100, 0, 0);
+    uart_equal(small_build, "uart equal small", 100, 0, 0);
+    uart_equal(large_build, "uart edges at position 0", 96, 0, 0);
+    uart_equal(large_build, "uart edges at position 15", 111, 0, 0);
+    uart_equal(small_build, "uart small edges at position 7", 103, 2, 0);
+    uart_equal(large_build, "uart inverted channel 9", 100, 9, 1);
+    uart_equal(small_build, "uart small inverted channel 3", 100, 3, 1);
+    uart_not_equal();
+    spi_equal();
+    spi_range();
+    two_states();
+    time_holdoff(160, 1);
+    time_holdoff(161, 0);
+    event_holdoff();
+    uart_resync(2, 244);
+    uart_resync(0, 236);
+    uart_clamp();
+    uart_floor();
+    glitch_filter();
+    spi_abort();
+    spi_rate_error();
+    spi_two_words('h12, 1);
+    spi_two_words('h13, 0);
+    counter_limit();
+    timer_window(0);
+    timer_window(1);
+    overrun();
+    four_steps();
+    counter_burst(1, 112, 0, SPI_WORD);
+    counter_burst(2, 114, 1, SPI_WORD);
+    counter_burst(3, 115, 0, BITRATE_ERR);
+    commit_flush();
+    disarm_and_single_shot();
+    parity_and_break();
+    pulse_width(PULSE_LESS, 58);
+    pulse_width(PULSE_INSIDE, 120);
+    setup_hold();
+    refused_commit();
+    field_log();
+    uart_random(300);
+    spi_random(300);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "model self-test failed");
+    $finish;
+  end
+
+endmodule
