@@ -1,0 +1,463 @@
+module tb_bitrec;
+  import lvt_pkg::*;
+  import bitrec_tb_pkg::*;
+
+  parameter int unsigned SPC = 16;
+  parameter int unsigned DECISION_LANES = 3;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic enable;
+  slot_cfg_t cfg;
+  word_tag_t tag_in, tag_out;
+  logic [NumLines-1:0][SPC-1:0] level, edges;
+  decision_t [DECISION_LANES-1:0] decision;
+  marker_t [NumMarkers-1:0] marker;
+
+  always #5 clk = ~clk;
+
+  lvt_bitrec #(
+      .SPC(SPC),
+      .DECISION_LANES(DECISION_LANES)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .enable_i(enable),
+      .cfg_i(cfg),
+      .tag_i(tag_in),
+      .level_i(level),
+      .edge_i(edges),
+      .tag_o(tag_out),
+      .decision_o(decision),
+      .marker_o(marker)
+  );
+
+  // EXPECTED WORDS
+  typedef struct {
+    word_tag_t tag;
+    longint first_sample;
+    ref_decision_t decisions[$];
+    ref_marker_t markers[$];
+  } expected_t;
+
+  expected_t pipeline[$];
+  bitrec_config config_now;
+  bitrec_generator generator;
+  bitrec_ref model;
+  longint now;  // next sample index
+  logic [EpochW-1:0] epoch;
+  int bubble_permille;
+  int unsigned errors, words_checked, full_words, marker_overflows, decisions_checked;
+  int unsigned markers_checked;
+  string test_name;
+
+  function automatic void report_error(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t: %s", $time, text);
+  endfunction
+
+  function automatic void check_word(expected_t expected);
+    int lanes_expected;
+    if (tag_out !== expected.tag) begin
+      report_error($sformatf("tag %p, expected %p", tag_out, expected.tag));
+      return;
+    end
+    words_checked++;
+    lanes_expected = expected.decisions.size();
+    if (lanes_expected > int'(DECISION_LANES))
+      report_error($sformatf(
+                   "model has %0d decisions in word at %0d", lanes_expected, expected.first_sample
+                   ));
+    if (lanes_expected == int'(DECISION_LANES)) full_words++;
+    for (int lane = 0; lane < int'(DECISION_LANES); lane++) begin
+      if (lane < lanes_expected) begin
+        ref_decision_t want = expected.decisions[lane];
+        decisions_checked++;
+        if (!decision[lane].valid || decision[lane].value != want.value
+            || decision[lane].sof != want.sof
+            || longint'(decision[lane].pos) != want.sample - expected.first_sample)
+          report_error($sformatf(
+                       "lane %0d: got v%0d val%0d sof%0d pos%0d, expected sample %0d val%0d sof%0d (word at %0d)",
+                       lane,
+                       decision[lane].valid,
+                       decision[lane].value,
+                       decision[lane].sof,
+                       decision[lane].pos,
+                       want.sample,
+                       want.value,
+                       want.sof,
+                       expected.first_sample
+                       ));
+      end else if (decision[lane].valid) begin
+        report_error($sformatf(
+                     "lane %0d: unexpected decision at pos %0d val%0d (word at %0d)",
+                     lane,
+                     decision[lane].pos,
+                     decision[lane].value,
+                     expected.first_sample
+                     ));
+      end
+    end
+    if (expected.markers.size() > NumMarkers) marker_overflows++;
+    for (int index = 0; index < NumMarkers; index++) begin
+      if (index < expected.markers.size()) begin
+        ref_marker_t want = expected.markers[index];
+        markers_checked++;
+        if (!marker[index].valid || marker[index].kind != want.kind
+            || longint'(marker[index].pos) != want.sample - expected.first_sample)
+          report_error($sformatf(
+                       "marker %0d: got v%0d %s pos%0d, expected %s at %0d (word at %0d)",
+                       index,
+                       marker[index].valid,
+                       marker[index].kind.name(),
+                       marker[index].pos,
+                       want.kind.name(),
+                       want.sample,
+                       expected.first_sample
+                       ));
+      end else if (marker[index].valid) begin
+        report_error($sformatf(
+                     "marker %0d: unexpected %s at pos %0d (word at %0d)",
+                     index,
+                     marker[index].kind.name(),
+                     marker[index].pos,
+                     expected.first_sample
+                     ));
+      end
+    end
+  endfunction
+
+  function automatic bit quiet_word();
+    for (int line = 0; line < NumLines; line++) begin
+      if (!generator.lines[line].quiet_before(now + SPC)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // DRIVER
+  // One call is one clock: the outputs of the word driven two clocks earlier
+  // are checked, then the next word or bubble is driven.
+  task automatic clock_word(bit valid, bit active);
+    expected_t entry;
+    bit line_level[NumLines];
+    bit line_changed[NumLines];
+    @(negedge clk);
+    if (pipeline.size() == 2) check_word(pipeline.pop_front());
+    entry.tag = '{valid: valid, epoch: epoch};
+    entry.first_sample = now;
+    tag_in = entry.tag;
+    enable = active;
+    if (valid && quiet_word() && (!active || model.next_action() >= now + SPC)) begin
+      // Fast path for long periods, nothing can happen in this word
+      for (int line = 0; line < NumLines; line++) begin
+        level[line] = {SPC{generator.lines[line].level}};
+        edges[line] = '0;
+      end
+      now += SPC;
+    end else if (valid) begin
+      for (int pos = 0; pos < int'(SPC); pos++) begin
+        for (int line = 0; line < NumLines; line++) begin
+          generator.lines[line].read(now + pos, line_level[line], line_changed[line]);
+          level[line][pos] = line_level[line];
+          edges[line][pos] = line_changed[line];
+        end
+        if (active) model.sample(now + pos, line_level, line_changed);
+      end
+      while (model.decisions.size() != 0) entry.decisions.push_back(model.decisions.pop_front());
+      while (model.markers.size() != 0) entry.markers.push_back(model.markers.pop_front());
+      now += SPC;
+    end else begin
+      for (int line = 0; line < NumLines; line++) begin
+        level[line] = SPC'($urandom());
+        edges[line] = SPC'($urandom());
+      end
+    end
+    pipeline.push_back(entry);
+  endtask
+
+  task automatic run_until(longint stop_sample);
+    while (now < stop_sample) begin
+      bit bubble = bubble_permille != 0 && $urandom_range(999) < bubble_permille;
+      if (bubble && $urandom_range(99) == 0) begin
+        // a burst of bubbles
+        repeat ($urandom_range(2, 6)) clock_word(1'b0, 1'b1);
+      end
+      clock_word(!bubble, 1'b1);
+    end
+  endtask
+
+  task automatic drain();
+    repeat (3) clock_word(1'b0, 1'b1);
+  endtask
+
+  task automatic new_epoch();
+    epoch = epoch + 1'b1;
+    model.restart();
+  endtask
+
+  // Commit a configuration: flush, new epoch, optional idle gap with the slot off
+  task automatic apply_config(bitrec_config next, int idle_words);
+    drain();
+    config_now = next;
+    cfg = next.packed_cfg();
+    model.cfg = next;
+    epoch = epoch + 1'b1;
+    repeat (idle_words) clock_word(1'b1, 1'b0);
+    model.restart();
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    #2 rst_n = 1'b0;
+    tag_in = '0;
+    pipeline.delete();
+    repeat (2) @(negedge clk);
+    #2 rst_n = 1'b1;
+    model.restart();
+  endtask
+
+  // STREAMS
+  function automatic real rate_error();
+    return ($urandom_range(600) / 10000.0) - 0.03;
+  endfunction
+
+  task automatic uart_traffic(int frames, real bit_time, int gap_max, int false_permille,
+                              int break_permille);
+    real start = real'(now) + $urandom_range(0, 40);
+    for (int index = 0; index < frames; index++) begin
+      int kind = 0;
+      if ($urandom_range(999) < false_permille) kind = 2;
+      else if ($urandom_range(999) < break_permille) kind = 1;
+      start = generator.uart_frame(start, bit_time, int'(config_now.data_bits), config_now.parity,
+                                   config_now.stop2, kind);
+      if (kind == 1) begin
+        generator.lines[LineData].drive(generator.place(start + bit_time * $urandom_range(0, 3)),
+                                        1'b1, generator.planned[LineData]);
+        start += 4 * bit_time;
+      end
+      start += bit_time * $urandom_range(0, gap_max) + $urandom_range(0, 3);
+    end
+    run_until(longint'(start) + 2 * longint'(bit_time) + 4 * SPC);
+  endtask
+
+  task automatic spi_traffic(int frames, real half);
+    real start = real'(now) + $urandom_range(0, 40);
+    for (int index = 0; index < frames; index++) begin
+      int bits = $urandom_range(1, 20);
+      start = generator.spi_frame(start, half, bits, config_now.cpol, config_now.cpha,
+                                  config_now.cs_high);
+    end
+    run_until(longint'(start) + 4 * SPC);
+  endtask
+
+  // Park the lines at their idle levels for the configuration
+  task automatic park_lines(bitrec_config next);
+    longint at = now;
+    if (next.proto == PROTO_SPI) begin
+      generator.lines[LineClock].drive(at, next.cpol, generator.planned[LineClock]);
+      generator.lines[LineSelect].drive(at, ~next.cs_high, generator.planned[LineSelect]);
+    end else begin
+      generator.lines[LineData].drive(at, 1'b1, generator.planned[LineData]);
+    end
+  endtask
+
+  // TESTS
+  function automatic bitrec_config fixed_uart(longint period, longint point, int sjw,
+                                              int data_bits);
+    bitrec_config next = new();
+    next.proto = PROTO_UART;
+    next.period_int = 25'(period >> 8);
+    next.period_frac = 8'(period);
+    next.point_int = 25'(point >> 8);
+    next.point_frac = 8'(point);
+    next.sjw = 24'(sjw);
+    next.data_bits = 4'(data_bits);
+    next.parity = PARITY_NONE;
+    next.stop2 = 1'b0;
+    return next;
+  endfunction
+
+  task automatic random_config(proto_e proto, int idle_words);
+    bitrec_config next = new();
+    if (!next.randomize() with {proto == local:: proto;}) $fatal(1, "randomize failed");
+    park_lines(next);
+    apply_config(next, idle_words);
+    $display("config %s", next.describe());
+  endtask
+
+  task automatic test_uart_random(int configs);
+    for (int index = 0; index < configs; index++) begin
+      int  frames;
+      real period;
+      random_config(PROTO_UART, $urandom_range(3) == 0 ? $urandom_range(1, 4) : 0);
+      period = real'(config_now.period_fixed()) / 256.0;
+      frames = period > 5000.0 ? 1 : (period > 300.0 ? 3 : 12);
+      bubble_permille = $urandom_range(2) * 100;
+      generator.glitch_permille = $urandom_range(2) * 40;
+      generator.jitter = $urandom_range(1) ? real'($urandom_range(0, 20)) / 10.0 : 0.0;
+      uart_traffic(frames, period * (1.0 + rate_error()), 2, 60, 60);
+      if (index == configs / 2) begin
+        do_reset();
+        uart_traffic(2, period, 1, 0, 0);
+      end
+      if ($urandom_range(3) == 0) begin
+        new_epoch();
+        uart_traffic(frames / 2 + 1, period * (1.0 + rate_error()), 2, 0, 0);
+      end
+    end
+  endtask
+
+  task automatic test_spi_random(int configs, bit fast);
+    for (int index = 0; index < configs; index++) begin
+      real half;
+      random_config(PROTO_SPI, $urandom_range(3) == 0 ? $urandom_range(1, 4) : 0);
+      half = fast ? 1.5 + $urandom_range(300) / 100.0 : 2.5 + $urandom_range(6000) / 100.0;
+      bubble_permille = $urandom_range(2) * 100;
+      generator.glitch_permille = $urandom_range(2) * 30;
+      generator.jitter = $urandom_range(1) ? real'($urandom_range(0, 10)) / 10.0 : 0.0;
+      spi_traffic($urandom_range(2, 8), half);
+      if (index == configs / 2) begin
+        do_reset();
+        spi_traffic(2, half);
+      end
+      if ($urandom_range(3) == 0) begin
+        new_epoch();
+        spi_traffic(2, half);
+      end
+    end
+  endtask
+
+  // Back-to-back 8N1 frames at 8 samples per bit with the line 3% off
+  task automatic test_boundary();
+    bitrec_config next;
+    for (int round = 0; round < 8; round++) begin
+      longint point = 256 + longint'($urandom_range(6 * 256));
+      next = fixed_uart(8 * 256, point, $urandom_range(0, 2), 8);
+      park_lines(next);
+      apply_config(next, 0);
+      bubble_permille = (round % 2) * 50;
+      generator.glitch_permille = 0;
+      generator.jitter = 0.0;
+      uart_traffic(60, round < 4 ? 8.24 : 7.76, 0, 0, 0);
+    end
+  endtask
+
+  task automatic test_period8();
+    bitrec_config next;
+    for (int round = 0; round < 6; round++) begin
+      next = fixed_uart(
+          8 * 256,
+          256 + longint'($urandom_range(
+              6 * 256 + 255
+          )),
+          $urandom_range(
+              0, 2
+          ),
+          $urandom_range(
+              5, 9)
+      );
+      next.parity = parity_e'($urandom_range(4));
+      next.stop2 = 1'($urandom_range(1));
+      park_lines(next);
+      apply_config(next, 0);
+      bubble_permille = 100;
+      generator.jitter = 0.5;
+      generator.glitch_permille = 20;
+      uart_traffic(20, 8.0 * (1.0 + rate_error()), 1, 50, 50);
+    end
+  endtask
+
+  task automatic test_period_max();
+    bitrec_config next;
+    longint period = longint'(1) << 32;
+    next = fixed_uart(period, period / 2 + 77, 24'hffffff, 5);
+    park_lines(next);
+    apply_config(next, 0);
+    bubble_permille = 20;
+    generator.jitter = 3.0;
+    generator.glitch_permille = 0;
+    uart_traffic(1, real'(1 << 24) * 1.01, 0, 0, 0);
+  endtask
+
+  task automatic test_sjw_clamp();
+    bitrec_config next;
+    for (int round = 0; round < 10; round++) begin
+      longint period = longint'($urandom_range(20 * 256, 60 * 256));
+      next = fixed_uart(period, period / 2, $urandom_range(0, 2), 8);
+      park_lines(next);
+      apply_config(next, 0);
+      bubble_permille = 50;
+      generator.jitter = 4.0;
+      generator.glitch_permille = 100;
+      uart_traffic(20, real'(period) / 256.0 * (round % 2 ? 1.03 : 0.97), 1, 0, 0);
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int seed;
+    bit coverage_ok;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "uart_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    generator = new();
+    model = new();
+    config_now = fixed_uart(16 * 256, 8 * 256, 1, 8);
+    model.cfg = config_now;
+    cfg = config_now.packed_cfg();
+    now = 0;
+    epoch = '0;
+    bubble_permille = 0;
+    enable = 1'b0;
+    tag_in = '0;
+    level = '0;
+    edges = '0;
+    errors = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "uart_random": test_uart_random(30);
+      "spi_random": test_spi_random(30, 1'b0);
+      "spi_fast": test_spi_random(20, 1'b1);
+      "boundary": test_boundary();
+      "period8": test_period8();
+      "period_max": test_period_max();
+      "sjw_clamp": test_sjw_clamp();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    drain();
+    drain();
+
+    // Each directed test must have reached the case it was written for
+    coverage_ok = 1'b1;
+    case (test_name)
+      "boundary": coverage_ok = full_words > 0;
+      "sjw_clamp":
+      coverage_ok = model.clamp_late > 0 && model.clamp_early > 0 && model.resync_inside > 0;
+      "spi_fast": coverage_ok = model.rate_errors > 0 && marker_overflows > 0;
+      "uart_random":
+      coverage_ok = model.false_starts > 0 && model.breaks > 0 && model.clamp_early > 0;
+      default: coverage_ok = decisions_checked > 0;
+    endcase
+
+    $display(
+        "%s seed %0d: words %0d, decisions %0d, markers %0d, full words %0d, marker overflow %0d",
+        test_name, seed, words_checked, decisions_checked, markers_checked, full_words,
+        marker_overflows);
+    $display(
+        "  model: hard sync %0d, resync %0d, clamp late %0d, clamp early %0d, floor %0d, false start %0d, break %0d, rate err %0d, cs %0d/%0d",
+        model.hard_syncs, model.resync_inside, model.clamp_late, model.clamp_early,
+        model.floor_raised, model.false_starts, model.breaks, model.rate_errors, model.cs_asserts,
+        model.cs_releases);
+    if (errors != 0 || !coverage_ok || decisions_checked == 0) begin
+      $display("FAIL %s seed %0d: %0d errors, coverage %s", test_name, seed, errors,
+               coverage_ok ? "ok" : "missed");
+      $fatal(1);
+    end
+    $display("PASS %s seed %0d", test_name, seed);
+    $finish;
+  end
+
+endmodule

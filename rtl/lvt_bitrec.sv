@@ -1,0 +1,186 @@
+// Per-slot bit recovery turning line samples into bit decisions and line markers.
+`include "lvt_assert.svh"
+
+// The assertion macros use rst_ni in disable iff, which Verilator reports as a
+// synchronous use of the asynchronous reset.
+/* verilator lint_off SYNCASYNCNET */
+module lvt_bitrec
+  import lvt_pkg::*;
+#(
+    parameter int unsigned SPC = 16,
+    parameter int unsigned DECISION_LANES = 3
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    enable_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // line channels and protocol options of later stages
+    input  slot_cfg_t                               cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  word_tag_t                               tag_i,
+    input  logic      [      NumLines-1:0][SPC-1:0] level_i,
+    input  logic      [      NumLines-1:0][SPC-1:0] edge_i,
+    output word_tag_t                               tag_o,
+    output decision_t [DECISION_LANES-1:0]          decision_o,
+    output marker_t   [    NumMarkers-1:0]          marker_o
+);
+
+  // STAGE 5: WORD, RESTART AND EDGE CANDIDATES
+  word_tag_t tag_q;
+  logic enable_q, restart_q;
+  logic [EpochW-1:0] epoch_q;
+  logic [SPC-1:0] data_level_q, data_edge_q;
+  logic [SPC-1:0] take_q, assert_q, release_q;
+  logic [SPC-1:0] select_active, clock_active;
+  logic rising_clock;
+
+  always_comb begin
+    rising_clock = (cfg_i.spi_cpol == cfg_i.spi_cpha);
+    for (int pos = 0; pos < SPC; pos++) begin
+      select_active[pos] = (level_i[LineSelect][pos] == cfg_i.spi_cs_high);
+      clock_active[pos]  = edge_i[LineClock][pos] & (level_i[LineClock][pos] == rising_clock);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+      enable_q <= 1'b0;
+      restart_q <= 1'b0;
+      epoch_q <= '0;
+    end else begin
+      tag_q <= tag_i;
+      enable_q <= enable_i;
+      restart_q <= enable_i && (tag_i.epoch != epoch_q);
+      if (enable_i) epoch_q <= tag_i.epoch;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_level_q <= '0;
+      data_edge_q <= '0;
+      take_q <= '0;
+      assert_q <= '0;
+      release_q <= '0;
+    end else if (enable_i) begin
+      data_level_q <= level_i[LineData];
+      data_edge_q <= edge_i[LineData];
+      take_q <= clock_active & select_active;
+      assert_q <= edge_i[LineSelect] & select_active;
+      release_q <= edge_i[LineSelect] & ~select_active;
+    end
+  end
+
+  logic [3:0] frame_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) frame_bits_q <= '0;
+    else
+      frame_bits_q <= 4'd2 + 4'(cfg_i.uart_data_bits) + 4'(cfg_i.uart_parity != PARITY_NONE)
+          + 4'(cfg_i.uart_stop2);
+  end
+
+  // MODES
+  logic uart_mode, spi_mode;
+  decision_t [DECISION_LANES-1:0] nco_decision, spi_decision;
+  marker_t [NumMarkers-1:0] spi_marker;
+
+  assign uart_mode = (cfg_i.proto == PROTO_UART);
+  assign spi_mode  = (cfg_i.proto == PROTO_SPI);
+
+  lvt_bitrec_nco #(
+      .SPC(SPC),
+      .DECISION_LANES(DECISION_LANES)
+  ) u_nco (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(enable_q && uart_mode),
+      .valid_i(tag_q.valid),
+      .restart_i(restart_q),
+      .level_i(data_level_q),
+      .edge_i(data_edge_q),
+      .period_i(cfg_i.period),
+      .sample_point_i(cfg_i.sample_point),
+      .sjw_i(cfg_i.sjw),
+      .frame_bits_i(frame_bits_q),
+      .decision_o(nco_decision)
+  );
+
+  lvt_bitrec_spi #(
+      .SPC(SPC),
+      .DECISION_LANES(DECISION_LANES)
+  ) u_spi (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(enable_q && spi_mode),
+      .valid_i(tag_q.valid),
+      .restart_i(restart_q),
+      .take_i(take_q),
+      .data_i(data_level_q),
+      .assert_i(assert_q),
+      .release_i(release_q),
+      .decision_o(spi_decision),
+      .marker_o(spi_marker)
+  );
+
+  // STAGE 6: OUTPUT REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_o <= '0;
+      decision_o <= '0;
+      marker_o <= '0;
+    end else begin
+      tag_o <= tag_q;
+      decision_o <= '0;
+      marker_o <= '0;
+      if (enable_q && uart_mode) decision_o <= nco_decision;
+      if (enable_q && spi_mode) begin
+        decision_o <= spi_decision;
+        marker_o   <= spi_marker;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  // The spacing check counts samples since the last decision across words and
+  // starts afresh at a restart, because a restart also clears the floor.
+  logic [7:0] since_last_q, since_last_d, since_base;
+  logic restart_out_q;
+
+  always_comb begin
+    since_base   = restart_out_q ? 8'hff : since_last_q;
+    since_last_d = since_base;
+    if (tag_o.valid) begin
+      if (since_base < 8'd200) since_last_d = since_base + 8'(SPC);
+      for (int lane = 0; lane < DECISION_LANES; lane++) begin
+        if (decision_o[lane].valid) since_last_d = 8'(SPC) - 8'(decision_o[lane].pos);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_last_q  <= 8'hff;
+      restart_out_q <= 1'b0;
+    end else begin
+      restart_out_q <= restart_q;
+      since_last_q  <= since_last_d;
+    end
+  end
+
+  for (genvar lane = 0; lane + 1 < DECISION_LANES; lane++) begin : g_lane_order
+    `LVT_ASSERT(LanesSpaced,
+                decision_o[lane+1].valid |-> decision_o[lane].valid
+                    && decision_o[lane+1].pos >= decision_o[lane].pos + PosW'(DecisionFloor))
+  end
+  for (genvar index = 0; index + 1 < NumMarkers; index++) begin : g_marker_order
+    `LVT_ASSERT(MarkersOrdered,
+                marker_o[index+1].valid |-> marker_o[index].valid
+                    && marker_o[index+1].pos >= marker_o[index].pos)
+  end
+  `LVT_ASSERT(
+      SpacedAcrossWords,
+      tag_o.valid && decision_o[0].valid |-> since_base >= 8'(DecisionFloor) || since_base + 8'(decision_o[0].pos) >= 8'(DecisionFloor))
+  `LVT_ASSERT(BubbleQuiet, !tag_o.valid |-> !decision_o[0].valid && !marker_o[0].valid)
+
+endmodule

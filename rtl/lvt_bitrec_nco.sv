@@ -1,0 +1,593 @@
+// Fractional bit-timing loop of the asynchronous modes with hard and soft resynchronization.
+`include "lvt_assert.svh"
+
+module lvt_bitrec_nco
+  import lvt_pkg::*;
+#(
+    parameter int unsigned SPC = 16,
+    parameter int unsigned DECISION_LANES = 3
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           enable_i,
+    input  logic                           valid_i,
+    input  logic                           restart_i,
+    input  logic      [           SPC-1:0] level_i,
+    input  logic      [           SPC-1:0] edge_i,
+    input  logic      [       PeriodW-1:0] period_i,
+    input  logic      [       PeriodW-1:0] sample_point_i,
+    input  logic      [          SjwW-1:0] sjw_i,
+    input  logic      [               3:0] frame_bits_i,
+    output decision_t [DECISION_LANES-1:0] decision_o
+);
+
+  localparam int unsigned Steps = DECISION_LANES + 1;
+  localparam int unsigned WideW = 36;
+  localparam int unsigned IntW = 8;
+  localparam int unsigned NearW = IntW + FracW;
+  localparam int signed Sat = 48;
+  localparam int unsigned DeltaN = 2 * SPC - 1;
+  localparam int unsigned PosBits = $clog2(SPC);
+  localparam int unsigned StepW = $clog2(Steps);
+
+  typedef logic signed [WideW-1:0] wide_t;
+  typedef logic signed [IntW-1:0] int_t;
+  typedef logic [SPC-1:0] mask_t;
+  typedef logic [FracW-1:0] frac_t;
+  typedef logic [DeltaN-1:0] delta_t;
+
+  typedef enum logic [1:0] {
+    MODE_HUNT,
+    MODE_SEARCH,
+    MODE_LOCK
+  } mode_e;
+
+  // Origin of the pending sample point at the end of the word
+  typedef enum logic [2:0] {
+    END_HELD,
+    END_DECIDED,
+    END_EDGE,
+    END_EARLY,
+    END_LATE
+  } end_e;
+
+  // An integer sample position and the mask of positions at or after it
+  typedef struct packed {
+    int_t  value;
+    mask_t at_or_after;
+  } point_t;
+
+  // Resync window of the next bit: nominal point, the two clamped points and
+  // the masks of early, late and in-window edge positions
+  typedef struct packed {
+    point_t nominal;
+    point_t early;
+    point_t late;
+    mask_t  window;
+    mask_t  early_edges;
+    mask_t  late_edges;
+  } search_t;
+
+  // Decision of a pending point: positions at or after it, its one-hot
+  // position, whether it falls in this word and the level there
+  typedef struct packed {
+    mask_t set;
+    mask_t onehot;
+    logic  found;
+    logic  value;
+  } verdict_t;
+
+  typedef enum logic [1:0] {
+    SOURCE_HELD,
+    SOURCE_EARLY,
+    SOURCE_LATE,
+    SOURCE_EDGE
+  } source_e;
+
+  // Fraction of a sample point: origin (0 state, 1 edge) and bits since then
+  typedef struct packed {
+    logic             from_edge;
+    logic [StepW-1:0] steps;
+  } phase_t;
+
+  // HELPERS
+  function automatic int_t saturate(wide_t value);
+    wide_t whole;
+    whole = value >>> FracW;
+    if (whole > wide_t'(Sat)) return int_t'(Sat);
+    if (whole < -wide_t'(Sat)) return -int_t'(Sat);
+    return int_t'(whole);
+  endfunction
+
+  function automatic mask_t at_or_after(int_t value);
+    mask_t mask;
+    for (int pos = 0; pos < SPC; pos++) mask[pos] = int_t'(pos) >= value;
+    return mask;
+  endfunction
+
+  function automatic point_t make_point(int_t value);
+    return '{value: value, at_or_after: at_or_after(value)};
+  endfunction
+
+  // Lowest set bit through a log-depth prefix OR
+  function automatic mask_t first_one(mask_t mask);
+    mask_t seen;
+    seen = mask << 1;
+    for (int span = 1; span < SPC; span = span * 2) seen = seen | (seen << span);
+    return mask & ~seen;
+  endfunction
+
+  function automatic logic [PosBits-1:0] encode(mask_t onehot);
+    logic [PosBits-1:0] index;
+    index = '0;
+    for (int pos = 0; pos < SPC; pos++) if (onehot[pos]) index = index | PosBits'(pos);
+    return index;
+  endfunction
+
+  function automatic verdict_t verdict_of(mask_t allowed, mask_t reached, mask_t level);
+    verdict_t verdict;
+    verdict.set = allowed & reached;
+    verdict.onehot = first_one(verdict.set);
+    verdict.found = |verdict.set;
+    verdict.value = |(verdict.onehot & level);
+    return verdict;
+  endfunction
+
+  // Mask of positions q with bounds[q - p] for the one-hot position p
+  function automatic mask_t shifted(mask_t onehot, delta_t bounds);
+    mask_t mask;
+    mask = '0;
+    for (int p = 0; p < SPC; p++) mask = mask | ({SPC{onehot[p]}} & bounds[SPC-1-p+:SPC]);
+    return mask;
+  endfunction
+
+  // TIMING CONSTANTS
+  // All of these follow the active configuration, which only changes with a
+  // new epoch, so one register stage keeps their arithmetic out of the loop.
+  wide_t period, sample_point, sjw, low_offset, high_offset;
+  wide_t word;
+
+  assign period = wide_t'(period_i);
+  assign sample_point = wide_t'(sample_point_i);
+  assign sjw = wide_t'({sjw_i, 8'h00});
+  assign word = wide_t'(SPC * 256);
+  // Early and late edge bounds relative to the decided point. The low bound is
+  // rounded up by adding 255/256 so that both reduce to a floor.
+  assign low_offset = period - sjw - sample_point + wide_t'(255);
+  assign high_offset = period + sjw - sample_point;
+
+  wide_t next_nominal_q, next_early_q, next_late_q, next_low_q, next_high_q, edge_point_q;
+  int_t period_int_q, point_int_q, minus_int_q, plus_int_q, low_int_q, high_int_q;
+  frac_t period_frac_q, low_frac_q, high_frac_q;
+  frac_t [Steps-1:0] period_multiple_q, edge_fraction_q;
+  logic [Steps-1:0] edge_carry_q, edge_low_q, edge_high_q;
+  delta_t edge_at_q, edge_exact_q, edge_window_q, edge_early_edges_q, edge_late_edges_q;
+  delta_t edge_nominal_q, edge_early_q, edge_late_q;
+  int_t edge_nominal_int_q, edge_early_int_q, edge_late_int_q;
+
+  function automatic delta_t at_least(wide_t bound);
+    delta_t bounds;
+    for (int index = 0; index < DeltaN; index++)
+    bounds[index] = ((wide_t'(index) - wide_t'(SPC) + wide_t'(1)) <<< FracW) >= (bound & ~wide_t'(255));
+    return bounds;
+  endfunction
+
+  frac_t [Steps-1:0] period_multiple, edge_fraction;
+  logic [Steps-1:0] edge_carry, edge_low, edge_high;
+
+  always_comb begin
+    for (int step = 0; step < Steps; step++) begin
+      period_multiple[step] = FracW'(step) * period[FracW-1:0];
+      edge_fraction[step] = sample_point[FracW-1:0] + period_multiple[step];
+      edge_carry[step] = ({1'b0, edge_fraction[step]} + {1'b0, period[FracW-1:0]}) > 9'd255;
+      edge_low[step] = ({1'b0, edge_fraction[step]} + {1'b0, low_offset[FracW-1:0]}) > 9'd255;
+      edge_high[step] = ({1'b0, edge_fraction[step]} + {1'b0, high_offset[FracW-1:0]}) > 9'd255;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_nominal_q <= '0;
+      next_early_q <= '0;
+      next_late_q <= '0;
+      next_low_q <= '0;
+      next_high_q <= '0;
+      edge_point_q <= '0;
+      period_int_q <= '0;
+      point_int_q <= '0;
+      minus_int_q <= '0;
+      plus_int_q <= '0;
+      low_int_q <= '0;
+      high_int_q <= '0;
+      period_frac_q <= '0;
+      low_frac_q <= '0;
+      high_frac_q <= '0;
+      period_multiple_q <= '0;
+      edge_fraction_q <= '0;
+      edge_carry_q <= '0;
+      edge_low_q <= '0;
+      edge_high_q <= '0;
+      edge_at_q <= '0;
+      edge_exact_q <= '0;
+      edge_window_q <= '0;
+      edge_early_edges_q <= '0;
+      edge_late_edges_q <= '0;
+      edge_nominal_q <= '0;
+      edge_early_q <= '0;
+      edge_late_q <= '0;
+      edge_nominal_int_q <= '0;
+      edge_early_int_q <= '0;
+      edge_late_int_q <= '0;
+    end else begin
+      // wide offsets for the register update, one word already taken off
+      next_nominal_q <= period - word;
+      next_early_q <= period - sjw - word;
+      next_late_q <= period + sjw - word;
+      next_low_q <= low_offset - word;
+      next_high_q <= high_offset - word;
+      edge_point_q <= sample_point - word;
+
+      // saturated whole samples for the in-word steps
+      period_int_q <= saturate(period);
+      point_int_q <= saturate(sample_point);
+      minus_int_q <= saturate(period - sjw);
+      plus_int_q <= saturate(period + sjw);
+      low_int_q <= saturate(low_offset);
+      high_int_q <= saturate(high_offset);
+      period_frac_q <= period[FracW-1:0];
+      low_frac_q <= low_offset[FracW-1:0];
+      high_frac_q <= high_offset[FracW-1:0];
+
+      period_multiple_q <= period_multiple;
+      edge_fraction_q <= edge_fraction;
+      edge_carry_q <= edge_carry;
+      edge_low_q <= edge_low;
+      edge_high_q <= edge_high;
+
+      // position tables of a point realigned to an edge at position 0
+      edge_at_q <= at_least(sample_point);
+      edge_exact_q <= at_least(sample_point) & ~at_least(sample_point + wide_t'(256));
+      edge_nominal_q <= at_least(sample_point + period);
+      edge_early_q <= at_least(sample_point + period - sjw);
+      edge_late_q <= at_least(sample_point + period + sjw);
+      edge_window_q <= ~at_least(sample_point + period + wide_t'(256));
+      edge_early_edges_q <= ~at_least(sample_point + low_offset);
+      edge_late_edges_q <= at_least(sample_point + high_offset + wide_t'(256));
+      edge_nominal_int_q <= saturate(sample_point + period);
+      edge_early_int_q <= saturate(sample_point + period - sjw);
+      edge_late_int_q <= saturate(sample_point + period + sjw);
+    end
+  end
+
+  // STATE
+  logic run_q, run_d;  // frame in progress, otherwise hunting
+  logic lock_q, lock_d;  // pending point fixed, no window open
+  logic start_q, start_d;  // pending decision is the start bit
+  logic [3:0] left_q, left_d;  // decisions left in the frame
+  logic [2:0] floor_q, floor_d;  // first allowed position in the next word
+  wide_t point_q, point_d;  // pending or nominal sample point
+  wide_t early_q, early_d;  // nominal point - SJW
+  wide_t late_q, late_d;  // nominal point + SJW
+  wide_t low_q, low_d;  // edges below this position are early
+  wide_t high_q, high_d;  // edges above this position are late
+
+  // REALIGNED POINT TABLES
+  // Per edge position p: whether p + SP falls in the word and the level there
+  logic [6:0] point_shift;
+  mask_t edge_inside, level_shift;
+
+  assign point_shift = point_int_q[6:0];
+  assign edge_inside = SPC'({{Sat + 16{1'b0}}, {SPC{1'b1}}} >> point_shift);
+  assign level_shift = SPC'({{Sat + 16{1'b0}}, level_i} >> point_shift);
+
+  // STATE PHASE TABLE
+  // Carries of the fraction of the registered point after k more bits, built
+  // in parallel with the first edge search.
+  logic [Steps-1:0] state_carry, state_low, state_high;
+
+  frac_t [Steps-1:0] state_fraction;
+
+  always_comb begin
+    for (int step = 0; step < Steps; step++) begin
+      state_fraction[step] = point_q[FracW-1:0] + period_multiple_q[step];
+      state_carry[step] = ({1'b0, state_fraction[step]} + {1'b0, period_frac_q}) > 9'd255;
+      state_low[step] = ({1'b0, state_fraction[step]} + {1'b0, low_frac_q}) > 9'd255;
+      state_high[step] = ({1'b0, state_fraction[step]} + {1'b0, high_frac_q}) > 9'd255;
+    end
+  end
+
+  function automatic search_t search_from(int_t value, logic carry, logic low, logic high);
+    search_t search;
+    search.nominal = make_point(value + period_int_q + int_t'(carry));
+    search.early = make_point(value + minus_int_q + int_t'(carry));
+    search.late = make_point(value + plus_int_q + int_t'(carry));
+    search.window = ~at_or_after(search.nominal.value + int_t'(1));
+    search.early_edges = ~at_or_after(value + low_int_q + int_t'(low));
+    search.late_edges = at_or_after(value + high_int_q + int_t'(high) + int_t'(1));
+    return search;
+  endfunction
+
+  // IN-WORD STEPS
+  // Every step is an optional edge event (hard sync or resync) followed by an
+  // optional decision. The floor keeps decisions 6 apart, so the last step can
+  // only see an edge. Per step the pending point comes from one of four
+  // sources whose masks are all ready before the edge search ends.
+  mode_e mode;
+  logic start, from_word, late_decision;
+  logic [3:0] left;
+  mask_t after, allowed, hunt_onehot, search_onehot, edge_onehot, decided_set, decided_onehot;
+  point_t pending, edge_point;
+  search_t search, edge_search, next_search;
+  phase_t phase, decided_phase;
+  int_t decided_value, edge_int;
+  logic found, is_early, is_late, has_decision, value, on_floor;
+  verdict_t verdict, held_verdict, early_verdict, late_verdict, edge_verdict;
+  logic floor_found, floor_value;
+  mask_t   floor_onehot;
+  source_e source;
+  mask_t   allowed_shift;
+  logic [PosBits-1:0] edge_pos, decided_pos;
+  logic [2:0] floor_next;
+  logic [$clog2(DECISION_LANES+1)-1:0] lanes_used;
+  end_e ending;
+  decision_t [DECISION_LANES-1:0] decision;
+
+  always_comb begin
+    mode = !run_q ? MODE_HUNT : (lock_q ? MODE_LOCK : MODE_SEARCH);
+    start = start_q;
+    left = left_q;
+    allowed = at_or_after(int_t'(floor_q));
+    if (restart_i) begin
+      mode = MODE_HUNT;
+      start = 1'b0;
+      left = '0;
+      allowed = '1;
+    end
+    after = '1;
+    pending = make_point(saturate(point_q));
+    search.nominal = pending;
+    search.early = make_point(saturate(early_q));
+    search.late = make_point(saturate(late_q));
+    search.window = ~at_or_after(pending.value + int_t'(1));
+    search.early_edges = ~at_or_after(saturate(low_q));
+    search.late_edges = at_or_after(saturate(high_q) + int_t'(1));
+    phase = '0;
+    decided_phase = '0;
+    decided_value = '0;
+    from_word = 1'b0;
+    edge_pos = '0;
+    ending = END_HELD;
+    floor_next = '0;
+    lanes_used = '0;
+    late_decision = 1'b0;
+    decision = '0;
+
+    for (int step = 0; step < Steps; step++) begin
+      logic carry, low, high;
+      carry = phase.from_edge ? edge_carry_q[phase.steps] : state_carry[phase.steps];
+      low = phase.from_edge ? edge_low_q[phase.steps] : state_low[phase.steps];
+      high = phase.from_edge ? edge_high_q[phase.steps] : state_high[phase.steps];
+
+      // edge event
+      // Both searches run before the mode of this step is known, because the
+      // mode depends on the value decided in the previous step.
+      hunt_onehot = first_one(edge_i & ~level_i & after);
+      search_onehot = first_one(edge_i & after & search.window);
+      is_early = |(search_onehot & search.early_edges);
+      is_late = |(search_onehot & search.late_edges);
+      unique case (mode)
+        MODE_HUNT: edge_onehot = hunt_onehot;
+        MODE_SEARCH: edge_onehot = search_onehot;
+        default: edge_onehot = '0;
+      endcase
+      found = |edge_onehot;
+      edge_int = int_t'(encode(edge_onehot));
+      edge_point.value = edge_int + point_int_q;
+      edge_point.at_or_after = shifted(edge_onehot, edge_at_q);
+      edge_search.nominal.value = edge_int + edge_nominal_int_q;
+      edge_search.nominal.at_or_after = shifted(edge_onehot, edge_nominal_q);
+      edge_search.early.value = edge_int + edge_early_int_q;
+      edge_search.early.at_or_after = shifted(edge_onehot, edge_early_q);
+      edge_search.late.value = edge_int + edge_late_int_q;
+      edge_search.late.at_or_after = shifted(edge_onehot, edge_late_q);
+      edge_search.window = shifted(edge_onehot, edge_window_q);
+      edge_search.early_edges = shifted(edge_onehot, edge_early_edges_q);
+      edge_search.late_edges = shifted(edge_onehot, edge_late_edges_q);
+
+      // Decisions of every source are formed next to the edge search, so that
+      // only a select follows it. A realigned point decides at the edge
+      // position plus the whole sample point, or on the floor.
+      held_verdict = verdict_of(allowed, pending.at_or_after, level_i);
+      early_verdict = verdict_of(allowed, search.early.at_or_after, level_i);
+      late_verdict = verdict_of(allowed, search.late.at_or_after, level_i);
+      floor_onehot = first_one(allowed);
+      floor_found = |allowed;
+      floor_value = |(floor_onehot & level_i);
+      allowed_shift = SPC'({{Sat + 16{1'b1}}, allowed} >> point_shift);
+      on_floor = ~|(edge_onehot & allowed_shift);
+      edge_verdict.set = on_floor ? allowed : edge_point.at_or_after;
+      edge_verdict.onehot = on_floor ? floor_onehot : shifted(edge_onehot, edge_exact_q);
+      edge_verdict.found = on_floor ? floor_found : |(edge_onehot & edge_inside);
+      edge_verdict.value = on_floor ? floor_value : |(edge_onehot & level_shift);
+      source = SOURCE_HELD;
+
+      next_search = search_from(pending.value, carry, low, high);
+      if (found) begin
+        edge_pos = encode(edge_onehot);
+        if (mode == MODE_HUNT) begin
+          start = 1'b1;
+          left  = frame_bits_i;
+        end
+        if (mode == MODE_SEARCH && is_early) begin
+          pending = search.early;
+          source = SOURCE_EARLY;
+          next_search = search_from(search.early.value, carry, low, high);
+          ending = END_EARLY;
+        end else if (mode == MODE_SEARCH && is_late) begin
+          pending = search.late;
+          source = SOURCE_LATE;
+          next_search = search_from(search.late.value, carry, low, high);
+          ending = END_LATE;
+        end else begin
+          pending = edge_point;
+          source = SOURCE_EDGE;
+          next_search = edge_search;
+          phase = '{from_edge: 1'b1, steps: '0};
+          ending = END_EDGE;
+        end
+        mode = MODE_LOCK;
+      end else if (mode == MODE_SEARCH) begin
+        pending = search.nominal;
+      end
+
+      // decision
+      unique case (source)
+        SOURCE_EARLY: verdict = early_verdict;
+        SOURCE_LATE: verdict = late_verdict;
+        SOURCE_EDGE: verdict = edge_verdict;
+        default: verdict = held_verdict;
+      endcase
+      decided_set = verdict.set;
+      decided_onehot = verdict.onehot;
+      value = verdict.value;
+      has_decision = (mode != MODE_HUNT) && verdict.found;
+      decided_pos = encode(decided_onehot);
+      // The floor leaves no decision for the last step, so it only flags one
+      if (has_decision && step == Steps - 1) late_decision = 1'b1;
+      if (has_decision && step < Steps - 1) begin
+        after = decided_set << 1;
+        if (start && value) begin
+          mode   = MODE_HUNT;
+          start  = 1'b0;
+          ending = END_HELD;
+        end else begin
+          if (lanes_used < ($clog2(DECISION_LANES + 1))'(DECISION_LANES)) begin
+            decision[lanes_used].valid = 1'b1;
+            decision[lanes_used].value = value;
+            decision[lanes_used].sof   = start;
+            decision[lanes_used].pos   = PosW'(decided_pos);
+          end
+          lanes_used = lanes_used + 1'b1;
+          allowed = decided_set << DecisionFloor;
+          floor_next = (int'(decided_pos) + DecisionFloor > SPC) ?
+              3'(int'(decided_pos) + DecisionFloor - SPC) : '0;
+          start = 1'b0;
+          left = left - 1'b1;
+          if (left == '0) begin
+            mode   = MODE_HUNT;
+            ending = END_HELD;
+          end else begin
+            decided_value = pending.value;
+            decided_phase = phase;
+            from_word = 1'b1;
+            search = next_search;
+            pending = next_search.nominal;
+            phase.steps = phase.steps + 1'b1;
+            mode = MODE_SEARCH;
+            ending = END_DECIDED;
+          end
+        end
+      end
+    end
+  end
+
+  // WIDE UPDATE
+  // The wide points are rebuilt once per word from the last narrow origin, so
+  // no wide adder sits between the steps. A narrow origin only moves the upper
+  // bits of a constant by one, so those are selected rather than added.
+  typedef logic signed [NearW-1:0] near_t;
+
+  function automatic wide_t add_near(near_t near, wide_t constant);
+    logic [NearW:0] low;
+    wide_t upper, upper_plus, upper_minus;
+    low = {1'b0, near} + {1'b0, constant[NearW-1:0]};
+    upper = constant >>> NearW;
+    upper_plus = upper + wide_t'(1);
+    upper_minus = upper - wide_t'(1);
+    if (low[NearW] && !near[NearW-1]) upper = upper_plus;
+    else if (!low[NearW] && near[NearW-1]) upper = upper_minus;
+    return (upper <<< NearW) | wide_t'(low[NearW-1:0]);
+  endfunction
+
+  near_t decided_point, edge_near;
+  wide_t held_shift;
+  frac_t decided_frac;
+
+  always_comb begin
+    decided_frac = decided_phase.from_edge ? edge_fraction_q[decided_phase.steps] :
+        state_fraction[decided_phase.steps];
+    decided_point = {decided_value, decided_frac};
+    edge_near = near_t'({edge_pos, 8'h00});
+    held_shift = -word;
+
+    point_d = point_q + held_shift;
+    early_d = early_q + held_shift;
+    late_d = late_q + held_shift;
+    low_d = low_q + held_shift;
+    high_d = high_q + held_shift;
+    unique case (ending)
+      END_DECIDED: begin
+        point_d = add_near(decided_point, next_nominal_q);
+        early_d = add_near(decided_point, next_early_q);
+        late_d  = add_near(decided_point, next_late_q);
+        low_d   = add_near(decided_point, next_low_q);
+        high_d  = add_near(decided_point, next_high_q);
+      end
+      END_EDGE: point_d = add_near(edge_near, edge_point_q);
+      END_EARLY: point_d = from_word ? add_near(decided_point, next_early_q) : early_q + held_shift;
+      END_LATE: point_d = from_word ? add_near(decided_point, next_late_q) : late_q + held_shift;
+      default: ;
+    endcase
+
+    run_d   = (mode != MODE_HUNT);
+    lock_d  = (mode == MODE_LOCK);
+    start_d = start;
+    left_d  = left;
+    floor_d = floor_next;
+    if (!valid_i) begin
+      run_d   = restart_i ? 1'b0 : run_q;
+      lock_d  = restart_i ? 1'b0 : lock_q;
+      start_d = restart_i ? 1'b0 : start_q;
+      left_d  = restart_i ? '0 : left_q;
+      floor_d = restart_i ? '0 : floor_q;
+      point_d = point_q;
+      early_d = early_q;
+      late_d  = late_q;
+      low_d   = low_q;
+      high_d  = high_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q   <= 1'b0;
+      lock_q  <= 1'b0;
+      start_q <= 1'b0;
+      left_q  <= '0;
+      floor_q <= '0;
+      point_q <= '0;
+      early_q <= '0;
+      late_q  <= '0;
+      low_q   <= '0;
+      high_q  <= '0;
+    end else if (enable_i) begin
+      run_q   <= run_d;
+      lock_q  <= lock_d;
+      start_q <= start_d;
+      left_q  <= left_d;
+      floor_q <= floor_d;
+      point_q <= point_d;
+      early_q <= early_d;
+      late_q  <= late_d;
+      low_q   <= low_d;
+      high_q  <= high_d;
+    end
+  end
+
+  assign decision_o = valid_i ? decision : '0;
+
+  // ASSERTIONS
+  `LVT_ASSERT(NcoNoLateDecision, enable_i && valid_i |-> !late_decision)
+  `LVT_ASSERT(NcoWindowOrdered, enable_i && run_q && !lock_q |-> early_q <= late_q)
+
+endmodule
