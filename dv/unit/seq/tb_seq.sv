@@ -1,0 +1,672 @@
+// Self-checking unit testbench of lvt_seq against the sample-by-sample reference model.
+module tb_seq;
+  import lvt_pkg::*;
+  import seq_tb_pkg::*;
+
+  parameter int unsigned NUM_SLOTS = 4;
+  parameter int unsigned SPC = 16;
+  parameter int unsigned NUM_STATES = 8;
+  parameter int unsigned NUM_COUNTERS = 4;
+  parameter int unsigned NUM_TIMERS = 2;
+  parameter int unsigned NUM_CONDITIONS = 8;
+
+  localparam int NS = NUM_STATES;
+  localparam int NK = NUM_COUNTERS;
+  localparam int NT = NUM_TIMERS;
+  localparam int NC = NUM_CONDITIONS;
+
+  typedef seq_cfg#(NS, NK, NT, NC, SPC) cfg_t;
+  typedef seq_word#(NC, SPC) word_t;
+  typedef seq_model#(NS, NK, NT, NC, SPC) model_t;
+
+  // DUT
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  logic commit_i = 1'b0;
+  logic disarm_i = 1'b0;
+  logic [EpochW-1:0] epoch_i = '0;
+  logic single_shot_i = 1'b0;
+  branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_i = '0;
+  counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_i = '0;
+  timer_cfg_t [NUM_TIMERS-1:0] timer_cfg_i = '0;
+  holdoff_cfg_t holdoff_cfg_i = '0;
+  slot_cfg_t [NUM_SLOTS-1:0] slot_cfg_i = '0;
+  cond_cfg_t [NUM_CONDITIONS-1:0] cond_cfg_i = '0;
+  word_tag_t tag_i = '0;
+  logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_i = '0;
+  logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_i = '0;
+  field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_i;
+  word_tag_t tag_o;
+  logic trigger_o;
+  logic [PosW-1:0] trig_pos_o;
+  logic [StateW-1:0] trig_state_o;
+  logic [SourceW-1:0] trig_source_o;
+  field_id_e trig_field_o;
+  logic rearm_o;
+  logic [PosW-1:0] rearm_pos_o;
+  arm_state_e arm_state_o;
+  logic [StateW-1:0] state_o;
+  logic overrun_o;
+  logic [NUM_SLOTS-1:0] slot_enable_o;
+
+  always #5 clk_i = ~clk_i;
+
+  lvt_seq #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .SPC(SPC),
+      .NUM_STATES(NUM_STATES),
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .NUM_TIMERS(NUM_TIMERS),
+      .NUM_CONDITIONS(NUM_CONDITIONS)
+  ) dut (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .commit_i(commit_i),
+      .disarm_i(disarm_i),
+      .epoch_i(epoch_i),
+      .single_shot_i(single_shot_i),
+      .branch_cfg_i(branch_cfg_i),
+      .counter_cfg_i(counter_cfg_i),
+      .timer_cfg_i(timer_cfg_i),
+      .holdoff_cfg_i(holdoff_cfg_i),
+      .slot_cfg_i(slot_cfg_i),
+      .cond_cfg_i(cond_cfg_i),
+      .tag_i(tag_i),
+      .fire_i(fire_i),
+      .source_i(source_i),
+      .field_i(field_i),
+      .tag_o(tag_o),
+      .trigger_o(trigger_o),
+      .trig_pos_o(trig_pos_o),
+      .trig_state_o(trig_state_o),
+      .trig_source_o(trig_source_o),
+      .trig_field_o(trig_field_o),
+      .rearm_o(rearm_o),
+      .rearm_pos_o(rearm_pos_o),
+      .arm_state_o(arm_state_o),
+      .state_o(state_o),
+      .overrun_o(overrun_o),
+      .slot_enable_o(slot_enable_o)
+  );
+
+  // DRIVER, MODEL STEP AND SCOREBOARD
+
+  model_t model;
+  cfg_t pending_cfg;
+  bit commit_prev;
+  word_t prev_word;
+  bit [EpochW-1:0] epoch;
+  int stale_left;  // words still tagged with the old epoch after a commit
+  bit [EpochW-1:0] stale_epoch;
+
+  bit have_expected;
+  seq_result_t expected;
+  word_tag_t expected_tag;
+
+  int errors;
+  int checked_words;
+  int triggers_seen;
+  int rearms_seen;
+  int overruns_seen;
+  int resets_done;
+  seq_result_t observed[$];  // results of current-epoch words, for directed checks
+
+  function automatic void load_cfg(cfg_t cfg);
+    for (int s = 0; s < NS; s++) begin
+      for (int b = 0; b < NumBranches; b++) branch_cfg_i[s][b] = cfg.branch[s][b];
+    end
+    for (int k = 0; k < NK; k++) counter_cfg_i[k] = cfg.counter[k];
+    for (int t = 0; t < NT; t++) timer_cfg_i[t] = cfg.timer[t];
+    holdoff_cfg_i = cfg.holdoff;
+    single_shot_i = cfg.single_shot;
+  endfunction
+
+  function automatic void drive_word(word_t w);
+    tag_i.valid = w.valid;
+    tag_i.epoch = w.epoch;
+    for (int c = 0; c < NC; c++) begin
+      for (int p = 0; p < SPC; p++) begin
+        fire_i[c][p]   = w.fire[c][p];
+        source_i[c][p] = SourceW'(w.source[c][p]);
+        field_i[c][p]  = field_id_e'(w.field[c][p]);
+      end
+    end
+  endfunction
+
+  function automatic void check_outputs();
+    string what;
+    if (!have_expected) return;
+    what = "";
+    if (tag_o !== expected_tag) what = {what, " tag"};
+    if (trigger_o !== expected.trigger) what = {what, " trigger"};
+    if (expected.trigger && trigger_o === 1'b1) begin
+      if (int'(trig_pos_o) != expected.trig_pos) what = {what, " trig_pos"};
+      if (int'(trig_state_o) != expected.trig_state) what = {what, " trig_state"};
+      if (int'(trig_source_o) != expected.trig_source) what = {what, " trig_source"};
+      if (int'(trig_field_o) != expected.trig_field) what = {what, " trig_field"};
+    end
+    if (rearm_o !== expected.rearm) what = {what, " rearm"};
+    if (expected.rearm && rearm_o === 1'b1 && int'(rearm_pos_o) != expected.rearm_pos) begin
+      what = {what, " rearm_pos"};
+    end
+    if (overrun_o !== expected.overrun) what = {what, " overrun"};
+    if (int'(arm_state_o) != expected.arm) what = {what, " arm_state"};
+    if (int'(state_o) != expected.state) what = {what, " state"};
+    if (what != "") begin
+      errors++;
+      if (errors <= 20) begin
+        $display(
+            "%0t MISMATCH%s: tag %p exp %p dut trig=%0b@%0d st=%0d src=%0d fld=%0d rearm=%0b@%0d ovr=%0b arm=%0d state=%0d",
+            $time, what, tag_o, expected_tag, trigger_o, trig_pos_o, trig_state_o, trig_source_o,
+            trig_field_o, rearm_o, rearm_pos_o, overrun_o, arm_state_o, state_o);
+        $display(
+            "%0t      expected trig=%0b@%0d st=%0d src=%0d fld=%0d rearm=%0b@%0d ovr=%0b arm=%0d state=%0d",
+            $time, expected.trigger, expected.trig_pos, expected.trig_state, expected.trig_source,
+            expected.trig_field, expected.rearm, expected.rearm_pos, expected.overrun,
+            expected.arm, expected.state);
+      end
+    end
+    if (expected_tag.valid && expected_tag.epoch == epoch) begin
+      checked_words++;
+      observed.push_back(expected);
+    end
+    triggers_seen += int'(trigger_o === 1'b1);
+    rearms_seen += int'(rearm_o === 1'b1);
+    overruns_seen += int'(overrun_o === 1'b1);
+  endfunction
+
+  // One clock: check the previous result, drive this clock, step the model on the word of the
+  // previous clock with the controls of this clock.
+  task automatic tick(word_t w, bit commit, bit disarm, cfg_t next_cfg);
+    seq_result_t result;
+    @(negedge clk_i);
+    check_outputs();
+    if (commit_prev) begin
+      load_cfg(pending_cfg);
+      epoch   = epoch + 1'b1;
+      epoch_i = epoch;
+    end
+    commit_prev = commit && !disarm;
+    if (commit && !disarm) pending_cfg = next_cfg;
+
+    drive_word(w);
+    commit_i = commit;
+    disarm_i = disarm;
+
+    result   = '{default: 0};
+    if (disarm) begin
+      model.disarm();
+    end else if (commit) begin
+      model.commit(next_cfg);
+    end else if (prev_word != null && prev_word.valid && prev_word.epoch == epoch) begin
+      result = model.step_word(prev_word);
+    end
+    result.arm = model.arm;
+    result.state = (model.arm == int'(ARM_ARMED)) ? model.state : 0;
+    expected = result;
+    expected_tag = (prev_word == null) ? '0 : '{valid: prev_word.valid, epoch: prev_word.epoch};
+    have_expected = 1;
+    prev_word = w;
+  endtask
+
+  function automatic word_t idle_word(bit valid = 1);
+    word_t w;
+    w = new();
+    w.clear();
+    w.valid = valid;
+    if (stale_left > 0) begin
+      w.epoch = stale_epoch;
+      stale_left--;
+    end else begin
+      w.epoch = epoch;
+    end
+    return w;
+  endfunction
+
+  task automatic do_commit(cfg_t cfg, int stale = 0);
+    word_t w;
+    w = idle_word(0);
+    tick(w, 1, 0, cfg);
+    stale_epoch = epoch;
+    stale_left  = stale;
+  endtask
+
+  task automatic do_disarm();
+    tick(idle_word(0), 0, 1, null);
+  endtask
+
+  // Reset in mid-traffic, checked while asserted, then a commit in the first clock after it
+  task automatic do_reset(cfg_t cfg);
+    word_t w;
+    @(negedge clk_i);
+    check_outputs();
+    rst_ni = 1'b0;
+    have_expected = 0;
+    prev_word = null;
+    commit_prev = 0;
+    stale_left = 0;
+    model.reset();
+    w = idle_word(0);
+    drive_word(w);
+    commit_i = 1'b0;
+    disarm_i = 1'b0;
+    @(negedge clk_i);
+    prev_word = w;
+    if (tag_o !== '0 || trigger_o !== 1'b0 || rearm_o !== 1'b0 || overrun_o !== 1'b0
+        || arm_state_o !== ARM_DISARMED || state_o !== '0) begin
+      errors++;
+      $display("%0t MISMATCH outputs not cleared by reset", $time);
+    end
+    rst_ni = 1'b1;
+    resets_done++;
+    do_commit(cfg, $urandom_range(0, 2));
+  endtask
+
+  task automatic flush_pipe();
+    repeat (3) tick(idle_word(0), 0, 0, null);
+  endtask
+
+  // DIRECTED CASES
+
+  int directed_failures;
+
+  function automatic void expect_that(bit ok, string name);
+    if (!ok) begin
+      directed_failures++;
+      $display("DIRECTED FAIL: %s", name);
+    end
+  endfunction
+
+  // Commit cfg, send the given words, then wait for the results to drain
+  task automatic run_words(cfg_t cfg, word_t words[$]);
+    do_commit(cfg, 0);
+    tick(idle_word(0), 0, 0, null);
+    observed.delete();
+    foreach (words[i]) begin
+      words[i].epoch = epoch;
+      tick(words[i], 0, 0, null);
+    end
+    flush_pipe();
+  endtask
+
+  function automatic word_t quiet_word();
+    word_t w;
+    w = new();
+    w.clear();
+    w.valid = 1;
+    return w;
+  endfunction
+
+  function automatic word_t fire_at(int cond, int positions[$], word_t w = null);
+    if (w == null) begin
+      w = new();
+      w.clear();
+      w.valid = 1;
+    end
+    foreach (positions[i]) w.fire[cond][positions[i]] = 1;
+    return w;
+  endfunction
+
+  task automatic directed_steps();
+    cfg_t  cfg;
+    word_t words[$];
+    cfg = new();
+    cfg.clear();
+    for (int s = 0; s < NS; s++) cfg.set_branch(s, 0, BR_COND, 0, ACT_ADVANCE, (s + 1) % NS);
+    cfg.set_branch(0, 1, BR_TIMEOUT, 0, ACT_TRIGGER);
+    cfg.timer[0].state  = '0;
+    cfg.timer[0].length = TimeW'(SPC);
+    words.push_back(fire_at(0, {1, 3, 5, 7}));
+    words.push_back(fire_at(0, {0, 1, 2, 3, 4}));
+    repeat (3) words.push_back(quiet_word());
+    run_words(cfg, words);
+    expect_that(observed.size() == 5, "steps: word count");
+    if (observed.size() == 5) begin
+      expect_that(!observed[0].overrun && observed[0].state == 4 % NS,
+                  "steps: four steps, no overrun");
+      expect_that(observed[1].overrun && observed[1].state == 0, "steps: fifth step overruns");
+      expect_that(!observed[2].trigger, "steps: no early timeout");
+      expect_that(observed[3].trigger && observed[3].trig_pos == 0 && observed[3].trig_source == 6,
+                  "steps: re-entered state times out one word later");
+    end
+  endtask
+
+  task automatic directed_counters();
+    int expected_pos[3] = '{4, 5, 7};
+    for (int limit = 1; limit <= 3; limit++) begin
+      cfg_t  cfg;
+      word_t words[$];
+      cfg = new();
+      cfg.clear();
+      cfg.set_branch(0, 0, BR_COND, 0, ACT_ADVANCE, 1);
+      cfg.set_branch(1, 0, BR_COUNTER, 0, ACT_TRIGGER);
+      cfg.counter[0].state = StateW'(1);
+      cfg.counter[0].cond  = CondW'(1);
+      cfg.counter[0].limit = LimitW'(limit);
+      words.push_back(fire_at(1, {2, 4, 5, 7}, fire_at(0, {2})));
+      run_words(cfg, words);
+      expect_that(
+          observed.size() == 1 && observed[0].trigger
+                  && observed[0].trig_pos == expected_pos[limit-1] && observed[0].trig_state == 1
+                  && observed[0].trig_source == 1,
+          $sformatf("counter limit %0d in one word", limit));
+    end
+
+    // Count carried into the next word
+    begin
+      cfg_t  cfg;
+      word_t words[$];
+      cfg = new();
+      cfg.clear();
+      cfg.set_branch(0, 0, BR_COND, 0, ACT_ADVANCE, 1);
+      cfg.set_branch(1, 0, BR_COUNTER, 0, ACT_TRIGGER);
+      cfg.counter[0].state = StateW'(1);
+      cfg.counter[0].cond  = CondW'(1);
+      cfg.counter[0].limit = LimitW'(3);
+      words.push_back(fire_at(1, {2, 4}, fire_at(0, {2})));
+      words.push_back(fire_at(1, {1, 3}));
+      run_words(cfg, words);
+      expect_that(
+          observed.size() == 2 && !observed[0].trigger && observed[1].trigger
+                  && observed[1].trig_pos == 3,
+          "counter limit 3 across words");
+    end
+
+    // Counter of state 0 counted from sample 0 of the arming
+    begin
+      cfg_t  cfg;
+      word_t words[$];
+      cfg = new();
+      cfg.clear();
+      cfg.set_branch(0, 0, BR_COUNTER, 1, ACT_TRIGGER);
+      cfg.counter[1].state = '0;
+      cfg.counter[1].cond  = CondW'(2);
+      cfg.counter[1].limit = LimitW'(2);
+      words.push_back(fire_at(2, {0, 6}));
+      run_words(cfg, words);
+      expect_that(observed.size() == 1 && observed[0].trigger && observed[0].trig_pos == 6,
+                  "counter limit 2 from the arming");
+    end
+  endtask
+
+  task automatic directed_time_holdoff();
+    // Trigger at 5, holdoff SPC + 3, re-arm sample R = SPC + 8
+    for (int delta = -1; delta <= 1; delta++) begin
+      cfg_t cfg;
+      word_t words[$];
+      int rearm_sample;
+      int match_sample;
+      int trig_word;
+      int rearm_word;
+      cfg = new();
+      cfg.clear();
+      cfg.set_branch(0, 0, BR_COND, 0, ACT_TRIGGER);
+      cfg.holdoff.length = TimeW'(SPC + 3);
+      rearm_sample = 5 + SPC + 3;
+      match_sample = rearm_sample + delta;
+      for (int i = 0; i < 4; i++) words.push_back(quiet_word());
+      words[0].fire[0][5] = 1;
+      words[match_sample/SPC].fire[0][match_sample%SPC] = 1;
+      run_words(cfg, words);
+      trig_word  = -1;
+      rearm_word = -1;
+      foreach (observed[i]) begin
+        if (observed[i].trigger && i > 0 && trig_word < 0) trig_word = i;
+        if (observed[i].rearm && rearm_word < 0) rearm_word = i;
+      end
+      expect_that(observed.size() == 4 && observed[0].trigger && observed[0].trig_pos == 5,
+                  "time holdoff: first trigger");
+      expect_that(
+          rearm_word == rearm_sample / SPC && observed[rearm_word].rearm_pos == rearm_sample % SPC,
+          $sformatf("time holdoff: re-arm position (match %0d)", delta));
+      if (delta < 0) begin
+        expect_that(trig_word == -1, "time holdoff: match one sample early is lost");
+      end else begin
+        expect_that(
+            trig_word == match_sample / SPC && observed[trig_word].trig_pos == match_sample % SPC,
+            $sformatf("time holdoff: match at re-arm offset %0d triggers", delta));
+      end
+    end
+  endtask
+
+  task automatic directed_event_holdoff();
+    // Event N = 1 after the time floor: the event does not trigger, the next one does
+    begin
+      cfg_t  cfg;
+      word_t words[$];
+      cfg = new();
+      cfg.clear();
+      cfg.set_branch(0, 0, BR_COND, 1, ACT_TRIGGER);
+      cfg.holdoff.by_events = 1'b1;
+      cfg.holdoff.cond = CondW'(1);
+      cfg.holdoff.events = LimitW'(1);
+      words.push_back(fire_at(1, {2}));
+      words.push_back(fire_at(1, {5, 7}));
+      words.push_back(quiet_word());
+      run_words(cfg, words);
+      expect_that(
+          observed.size() == 3 && observed[0].trigger && observed[0].trig_pos == 2
+                  && observed[1].rearm && observed[1].rearm_pos == 6 && observed[1].trigger
+                  && observed[1].trig_pos == 7,
+          "event holdoff 1: ends mid-word");
+    end
+
+    // N-th event inside the time floor: re-arm at trigger + SPC
+    begin
+      cfg_t  cfg;
+      word_t words[$];
+      cfg = new();
+      cfg.clear();
+      cfg.set_branch(0, 0, BR_COND, 1, ACT_TRIGGER);
+      cfg.holdoff.by_events = 1'b1;
+      cfg.holdoff.cond = CondW'(1);
+      cfg.holdoff.events = LimitW'(1);
+      words.push_back(fire_at(1, {2, 4}));
+      words.push_back(fire_at(1, {1, 2}));
+      run_words(cfg, words);
+      expect_that(
+          observed.size() == 2 && observed[1].rearm && observed[1].rearm_pos == 2
+                  && observed[1].trigger && observed[1].trig_pos == 2,
+          "event holdoff 1: floor at trigger + SPC");
+    end
+
+    // N-th event on the last position: re-arm at sample 0 of the next word
+    begin
+      cfg_t  cfg;
+      word_t words[$];
+      cfg = new();
+      cfg.clear();
+      cfg.set_branch(0, 0, BR_COND, 1, ACT_TRIGGER);
+      cfg.holdoff.by_events = 1'b1;
+      cfg.holdoff.cond = CondW'(1);
+      cfg.holdoff.events = LimitW'(2);
+      words.push_back(fire_at(1, {0}));
+      words.push_back(fire_at(1, {3, SPC - 1}));
+      words.push_back(fire_at(1, {0}));
+      run_words(cfg, words);
+      expect_that(
+          observed.size() == 3 && !observed[1].trigger && !observed[1].rearm
+                  && observed[2].rearm && observed[2].rearm_pos == 0 && observed[2].trigger
+                  && observed[2].trig_pos == 0,
+          "event holdoff 2: ends on the last position");
+    end
+  endtask
+
+  task automatic directed_min_holdoff();
+    for (int by_events = 0; by_events <= 1; by_events++) begin
+      cfg_t cfg;
+      word_t words[$];
+      bit ok;
+      cfg = new();
+      cfg.clear();
+      cfg.set_branch(0, 0, BR_COND, 0, ACT_TRIGGER);
+      cfg.holdoff.by_events = by_events[0];
+      cfg.holdoff.cond = '0;
+      cfg.holdoff.length = TimeW'(SPC);
+      cfg.holdoff.events = LimitW'(1);
+      for (int i = 0; i < 6; i++) begin
+        word_t w;
+        w = new();
+        words.push_back(w);
+        words[i].clear();
+        words[i].valid = 1;
+        for (int p = 0; p < SPC; p++) words[i].fire[0][p] = 1;
+      end
+      run_words(cfg, words);
+      ok = observed.size() == 6;
+      foreach (observed[i]) begin
+        ok &= observed[i].trigger && observed[i].trig_pos == 0;
+        if (i > 0) ok &= observed[i].rearm && observed[i].rearm_pos == 0;
+      end
+      expect_that(ok, $sformatf("minimum holdoff SPC (by events %0d)", by_events));
+    end
+  endtask
+
+  task automatic directed_wide();
+    cfg_t cfg;
+    word_t words[$];
+    bit any_trigger;
+    cfg = new();
+    cfg.clear();
+    cfg.set_branch(0, 0, BR_COUNTER, 0, ACT_TRIGGER);
+    cfg.set_branch(0, 1, BR_TIMEOUT, 0, ACT_TRIGGER);
+    cfg.set_branch(0, 2, BR_COND, 1, ACT_TRIGGER, 0, WIN_AFTER, 0);
+    cfg.counter[0].state = '0;
+    cfg.counter[0].cond  = '0;
+    cfg.counter[0].limit = LimitMax;
+    cfg.timer[0].state   = '0;
+    cfg.timer[0].length  = '1;
+    for (int i = 0; i < 200; i++) begin
+      word_t w;
+      w = new();
+      words.push_back(w);
+      words[i].clear();
+      words[i].valid = 1;
+      for (int p = 0; p < SPC; p++) begin
+        words[i].fire[0][p] = 1;
+        words[i].fire[1][p] = 1;
+      end
+    end
+    run_words(cfg, words);
+    any_trigger = 0;
+    foreach (observed[i]) any_trigger |= observed[i].trigger;
+    expect_that(observed.size() == 200 && !any_trigger,
+                "limit 2^24 and length 2^40-1 never hit early");
+  endtask
+
+  // RANDOM TRAFFIC
+
+  // Slot activity follows the active configuration combinationally
+  task automatic random_slots();
+    bit [NUM_SLOTS-1:0] want;
+    for (int s = 0; s < NUM_SLOTS; s++) slot_cfg_i[s].proto = proto_e'($urandom_range(0, 5));
+    for (int k = 0; k < NC; k++) begin
+      cond_cfg_i[k] = '0;
+      cond_cfg_i[k].enable = $urandom_range(0, 3) != 0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        cond_cfg_i[k].slot_mask[s] = $urandom_range(0, 2) == 0;
+        cond_cfg_i[k].cmp_mask[s]  = ($urandom_range(0, 1) == 0) ? 4'($urandom_range(0, 15)) : '0;
+      end
+    end
+    want = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_cfg_i[s].proto != PROTO_OFF) begin
+        for (int k = 0; k < NC; k++) begin
+          if (cond_cfg_i[k].enable && cond_cfg_i[k].slot_mask[s] && cond_cfg_i[k].cmp_mask[s] != 0)
+            want[s] = 1'b1;
+        end
+      end
+    end
+    #1;
+    if (slot_enable_o !== want) begin
+      errors++;
+      $display("%0t MISMATCH slot_enable %b, expected %b", $time, slot_enable_o, want);
+    end
+  endtask
+
+  task automatic random_config(int words_per_config);
+    cfg_t cfg;
+    int unsigned density[NC];
+    int unsigned bubble_pct;
+    cfg = new();
+    if (!cfg.randomize()) $fatal(1, "randomize failed");
+    for (int c = 0; c < NC; c++) begin
+      unique case ($urandom_range(
+          0, 5
+      ))
+        0: density[c] = 0;
+        1: density[c] = 2;
+        2: density[c] = 10;
+        3: density[c] = 30;
+        4: density[c] = 60;
+        default: density[c] = 95;
+      endcase
+    end
+    bubble_pct = $urandom_range(0, 3) * 10;
+    random_slots();
+    do_commit(cfg, $urandom_range(0, 3));
+    for (int i = 0; i < words_per_config; i++) begin
+      word_t w;
+      int unsigned roll;
+      w = idle_word($urandom_range(0, 99) >= bubble_pct);
+      w.randomize_word(density);
+      roll = $urandom_range(0, 999);
+      if (roll == 999 && $urandom_range(0, 3) == 0) begin
+        do_reset(cfg);
+      end else if (roll < 2) begin
+        tick(w, 0, 1, null);
+      end else if (roll < 5) begin
+        // Commit while armed, same configuration
+        tick(w, 1, 0, cfg);
+        stale_epoch = epoch;
+        stale_left  = $urandom_range(0, 3);
+      end else begin
+        tick(w, 0, 0, null);
+      end
+    end
+  endtask
+
+  // MAIN
+
+  initial begin
+    int configs;
+    int words_per_config;
+    model = new();
+    epoch = '0;
+    errors = 0;
+    directed_failures = 0;
+    field_i = {(NUM_CONDITIONS * SPC) {FIELD_NONE}};
+    if (!$value$plusargs("configs=%d", configs)) configs = 200;
+    if (!$value$plusargs("words=%d", words_per_config)) words_per_config = 300;
+
+    for (int s = 0; s < NUM_SLOTS; s++) slot_cfg_i[s].proto = PROTO_UART;
+    for (int k = 0; k < NC; k++) begin
+      cond_cfg_i[k].enable = 1'b1;
+      cond_cfg_i[k].slot_mask[k%NUM_SLOTS] = 1'b1;
+      cond_cfg_i[k].cmp_mask[k%NUM_SLOTS] = 4'b0001;
+    end
+
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    directed_steps();
+    directed_counters();
+    directed_time_holdoff();
+    directed_event_holdoff();
+    directed_min_holdoff();
+    directed_wide();
+    $display("directed cases: %0d failed, %0d mismatches so far", directed_failures, errors);
+
+    for (int i = 0; i < configs; i++) random_config(words_per_config);
+    do_disarm();
+    flush_pipe();
+
+    $display("words checked %0d, triggers %0d, re-arms %0d, overruns %0d, resets %0d",
+             checked_words, triggers_seen, rearms_seen, overruns_seen, resets_done);
+    $display("model: %s", model.tallies());
+    if (errors == 0 && directed_failures == 0) $display("tb_seq PASS");
+    else $display("tb_seq FAIL: %0d mismatches, %0d directed failures", errors, directed_failures);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,160 @@
+// First taken branch of a state carried over from an earlier word, from registered small values.
+module lvt_seq_first
+  import lvt_pkg::*;
+#(
+    parameter int unsigned NUM_STATES = 8,
+    parameter int unsigned NUM_COUNTERS = 4,
+    parameter int unsigned NUM_TIMERS = 2,
+    parameter int unsigned NUM_CONDITIONS = 8,
+    parameter int unsigned SPC = 16,
+    localparam int unsigned CntW = $clog2(SPC + 2)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [StateW-1:0] state_i,
+    input branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_i,
+    input counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_i,
+    input timer_cfg_t [NUM_TIMERS-1:0] timer_cfg_i,
+    input logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,
+    input logic [NUM_COUNTERS-1:0][SPC-1:0] count_fire_i,
+    input logic [NUM_COUNTERS-1:0][SPC-1:0][CntW-1:0] count_prefix_i,
+    input logic [NUM_COUNTERS-1:0][CntW-1:0] count_left_i,  // saturated at SPC + 1, 0 once passed
+    input logic [NUM_TIMERS-1:0] timer_here_i,  // timeout falls in this word
+    input logic [NUM_TIMERS-1:0][PosW-1:0] timer_pos_i,
+    input logic [NUM_TIMERS-1:0] timer_passed_i,  // timeout fell in an earlier word
+    output logic valid_o,
+    output logic [PosW:0] after_o,  // branch position + 1
+    output logic trigger_o,
+    output logic [StateW-1:0] next_o,
+    output logic src_timer_o,
+    output logic [CondW-1:0] src_index_o
+);
+
+  `include "lvt_assert.svh"
+
+  localparam int unsigned CondSlots = 2 ** CondW;
+  localparam int unsigned StateSlots = 2 ** StateW;
+  localparam int unsigned TimerSlots = 2;
+
+  // CURRENT STATE CONFIGURATION
+  branch_cfg_t [StateSlots-1:0][NumBranches-1:0] branch_pad;
+  branch_cfg_t [NumBranches-1:0] branch;
+
+  always_comb begin
+    branch_pad = '0;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      branch_pad[s] = branch_cfg_i[s];
+    end
+  end
+
+  assign branch = branch_pad[state_i];
+
+  // PER-POSITION TERMS
+  logic [CondSlots-1:0][SPC-1:0] fire_pad;
+  logic [CondSlots-1:0][SPC-1:0] count_hit;
+  logic [CondSlots-1:0] count_bound;
+  logic [CondSlots-1:0][CondW-1:0] count_cond;
+  logic [TimerSlots-1:0][SPC-1:0] timer_within;
+  logic [TimerSlots-1:0][SPC-1:0] timer_after;
+  logic [TimerSlots-1:0][SPC-1:0] timer_timeout;
+  logic [TimerSlots-1:0] timer_bound;
+
+  always_comb begin
+    fire_pad = '0;
+    count_hit = '0;
+    count_bound = '0;
+    count_cond = '0;
+    timer_within = '0;
+    timer_after = '0;
+    timer_timeout = '0;
+    timer_bound = '0;
+    for (int c = 0; c < NUM_CONDITIONS; c++) begin
+      fire_pad[c] = fire_i[c];
+    end
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      count_bound[k] = counter_cfg_i[k].state == state_i;
+      count_cond[k]  = counter_cfg_i[k].cond;
+      for (int p = 0; p < SPC; p++) begin
+        count_hit[k][p] = count_fire_i[k][p] && (count_prefix_i[k][p] == count_left_i[k]);
+      end
+    end
+    for (int t = 0; t < NUM_TIMERS; t++) begin
+      timer_bound[t] = timer_cfg_i[t].state == state_i;
+      for (int p = 0; p < SPC; p++) begin
+        timer_within[t][p] = !timer_passed_i[t] && !(timer_here_i[t] && PosW'(p) >= timer_pos_i[t]);
+        timer_after[t][p] = timer_passed_i[t] || (timer_here_i[t] && PosW'(p) >= timer_pos_i[t]);
+        timer_timeout[t][p] = timer_here_i[t] && PosW'(p) == timer_pos_i[t];
+      end
+    end
+  end
+
+  // BRANCH SATISFACTION
+  logic [NumBranches-1:0][SPC-1:0] take;
+
+  always_comb begin
+    for (int b = 0; b < NumBranches; b++) begin
+      logic [SPC-1:0] window_ok;
+      logic [SPC-1:0] cond_ok;
+      unique case (branch[b].window)
+        WIN_NONE: window_ok = '1;
+        WIN_WITHIN:
+        window_ok = timer_bound[branch[b].window_timer] ? timer_within[branch[b].window_timer] : '0;
+        WIN_AFTER:
+        window_ok = timer_bound[branch[b].window_timer] ? timer_after[branch[b].window_timer] : '0;
+        default: window_ok = '0;
+      endcase
+      unique case (branch[b].kind)
+        BR_COND: cond_ok = fire_pad[branch[b].index];
+        BR_COUNTER: cond_ok = count_bound[branch[b].index] ? count_hit[branch[b].index] : '0;
+        BR_TIMEOUT:
+        cond_ok = timer_bound[branch[b].index[0]] && (branch[b].index < CondW'(NUM_TIMERS)) ?
+            timer_timeout[branch[b].index[0]] : '0;
+        default: cond_ok = '0;
+      endcase
+      take[b] = branch[b].enable ? (window_ok & cond_ok) : '0;
+    end
+  end
+
+  // FIRST POSITION, LOWEST BRANCH
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    valid_o = 1'b0;
+    after_o = '0;
+    trigger_o = 1'b0;
+    next_o = '0;
+    src_timer_o = 1'b0;
+    src_index_o = '0;
+    for (int p = 0; p < SPC; p++) begin
+      for (int b = 0; b < NumBranches; b++) begin
+        if (take[b][p] && !found) begin
+          found = 1'b1;
+          valid_o = 1'b1;
+          after_o = (PosW + 1)'(p + 1);
+          trigger_o = branch[b].action == ACT_TRIGGER;
+          next_o = (branch[b].action == ACT_ADVANCE) ? branch[b].target : '0;
+          src_timer_o = branch[b].kind == BR_TIMEOUT;
+          src_index_o = (branch[b].kind == BR_COUNTER) ? count_cond[branch[b].index]
+              : branch[b].index;
+        end
+      end
+    end
+  end
+
+  logic [NumBranches-1:0] taken_here;
+
+  always_comb begin
+    taken_here = '0;
+    for (int p = 0; p < SPC; p++) begin
+      if (after_o == (PosW + 1)'(p + 1)) begin
+        for (int b = 0; b < NumBranches; b++) begin
+          taken_here[b] = take[b][p];
+        end
+      end
+    end
+  end
+
+  `LVT_ASSERT(FirstStepIsTaken, valid_o |-> |taken_here)
+  `LVT_ASSERT(NoStepWithoutTake, !valid_o |-> take == '0)
+
+endmodule
