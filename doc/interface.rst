@@ -152,7 +152,9 @@ value and the position of its deciding sample. A slot makes at most
 closer than 6 samples (the decision floor). When a rule below would place a
 decision closer, asynchronous modes move it to the sixth sample after the
 previous decision, and synchronous modes drop it and report a bit-rate error.
-Where markers and decisions share a sample, markers come first. When a word
+A false start (below) is not a decision and does not count for the floor,
+and the floor history is cleared when a slot restarts. Where markers and
+decisions share a sample, markers come first. When a word
 would carry more than 2 markers, the earliest 2 are kept.
 
 Asynchronous bit timing (UART, LIN, CAN)
@@ -424,7 +426,12 @@ Commit, arm and flush
   the active set in one clock and the engine arms. When any is illegal, the
   commit is refused: the active set and the arm state do not change,
   ``ERROR.COMMIT_REFUSED`` and ``IRQ_STATUS.COMMIT_REFUSED`` are set, and
-  ``ERROR_ADDR`` holds the lowest register address that failed.
+  ``ERROR_ADDR`` holds the lowest address among the failing rules. A rule
+  that spans several registers is charged to its lowest-addressed register.
+  The period range, ``SP < T`` and ``T - SJW >= 6.0`` report ``SLOT_PERIOD``,
+  ``SP >= 1.0`` reports ``SLOT_SAMPLE``, and a 40-bit length reports its
+  ``_LEN_LO`` register. ``ERROR_ADDR`` keeps its value until the next refused
+  commit.
 - Every successful commit flushes, whatever the arm state. The ARM write
   completes in clock ``w``. Words accepted up to clock ``w`` belong to the old
   epoch and can never trigger. The first word accepted after ``w`` is sample
@@ -445,7 +452,12 @@ Commit ranges (a field outside its range refuses the commit):
 - ``SLOT_PROTO.proto <= 5``. Period ``8.0 <= T <= 2^24``. Sample point
   ``1.0 <= SP < T``. ``T - SJW >= 6.0``. UART data bits 5 to 9, parity ``<= 4``.
   SPI word bits 4 to 32. These are checked whatever the protocol.
-- ``CMP_CTRL.field`` is a defined field id.
+- ``CMP_CTRL.field`` is a field id defined in ``lvt_pkg`` (reserved ids and
+  ``FIELD_NONE`` included).
+- Every field of every instance that the build has is checked, enabled or
+  not. The exceptions are the window timer of a branch, checked only when a
+  window is set, and mask bits of instances that the build lacks, which are
+  reserved.
 - ``BRANCH``: kind, window and action not 3, target ``< NUM_STATES``, index
   ``< NUM_CONDITIONS`` (condition), ``< NUM_COUNTERS`` (counter) or
   ``< NUM_TIMERS`` (timeout), window timer ``< NUM_TIMERS`` when a window is set.
@@ -464,8 +476,12 @@ APB
   parameter), answers ``pslverr_o``. Such a write changes nothing.
 - Writes to read-only registers are ignored without error. Reserved bits read
   0 and ignore writes.
-- ``pstrb_i`` selects the written bytes of read-write registers. ``CTRL`` acts
-  only when ``pstrb_i[0]`` is set.
+- ``pstrb_i`` selects the written bytes of every writable register (RW, SH,
+  W1C). ``CTRL`` acts only when ``pstrb_i[0]`` is set.
+- When hardware sets a W1C bit in the clock in which software clears it, the
+  bit stays set.
+- ``prdata_o`` is 0 outside read transfers, and ``pslverr_o`` is asserted only
+  in the access phase.
 - ``pprot_i`` is ignored.
 
 Register map
@@ -485,7 +501,7 @@ Offset   Name            Access  Fields
 0x008    BUILD1          RO      [7:0] NUM_COUNTERS, [15:8] NUM_TIMERS, [23:16] NUM_CONDITIONS, [31:24] DECISION_LANES
 0x00C    CTRL            W1      [0] ARM, [1] DISARM
 0x010    MODE            SH      [0] SINGLE_SHOT
-0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state
+0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state while ARMED, else 0
 0x018    ERROR           W1C     [0] COMMIT_REFUSED, [1] OVERRUN
 0x01C    ERROR_ADDR      RO      [11:0] lowest failing address of the last refused commit
 0x020    IRQ_STATUS      W1C     [0] SINGLE_TRIGGER, [2] COMMIT_REFUSED
