@@ -1,0 +1,123 @@
+// One decoder slot: bit recovery, both decoders and the field-event register.
+module lvt_slot
+  import lvt_pkg::*;
+#(
+    parameter int unsigned SPC            = 16,
+    parameter int unsigned DECISION_LANES = 3
+) (
+    input  logic                                     clk_i,
+    // Assertions use rst_ni in disable iff, which lint counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                     rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                     enable_i,
+    input  slot_cfg_t                                cfg_i,
+    input  word_tag_t                                tag_i,
+    input  logic       [      NumLines-1:0][SPC-1:0] level_i,
+    input  logic       [      NumLines-1:0][SPC-1:0] edge_i,
+    output word_tag_t                                fe_tag_o,
+    output fe_lane_t   [DECISION_LANES-1:0]          fe_lane_o,
+    output fe_marker_t [    NumMarkers-1:0]          fe_marker_o
+);
+
+  `include "lvt_assert.svh"
+
+  // BIT RECOVERY
+  word_tag_t                      bit_tag;
+  decision_t [DECISION_LANES-1:0] decision;
+  marker_t   [    NumMarkers-1:0] marker;
+
+  lvt_bitrec #(
+      .SPC           (SPC),
+      .DECISION_LANES(DECISION_LANES)
+  ) u_bitrec (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (enable_i),
+      .cfg_i     (cfg_i),
+      .tag_i     (tag_i),
+      .level_i   (level_i),
+      .edge_i    (edge_i),
+      .tag_o     (bit_tag),
+      .decision_o(decision),
+      .marker_o  (marker)
+  );
+
+  // DECODERS
+  logic                            sync_proto;
+  logic                            async_proto;
+  logic                            sync_enable;
+  logic                            async_enable;
+  fe_lane_t   [DECISION_LANES-1:0] sync_lane;
+  fe_marker_t [    NumMarkers-1:0] sync_marker;
+  fe_lane_t   [DECISION_LANES-1:0] async_lane;
+  fe_marker_t [    NumMarkers-1:0] async_marker;
+
+  assign sync_proto   = cfg_i.proto inside {PROTO_SPI, PROTO_I2C};
+  assign async_proto  = cfg_i.proto inside {PROTO_UART, PROTO_LIN, PROTO_CAN};
+  assign sync_enable  = enable_i && sync_proto;
+  assign async_enable = enable_i && async_proto;
+
+  lvt_dec_async #(
+      .DECISION_LANES(DECISION_LANES)
+  ) u_dec_async (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (async_enable),
+      .cfg_i     (cfg_i),
+      .tag_i     (bit_tag),
+      .decision_i(decision),
+      .marker_i  (marker),
+      .lane_o    (async_lane),
+      .marker_o  (async_marker)
+  );
+
+  lvt_dec_sync #(
+      .DECISION_LANES(DECISION_LANES)
+  ) u_dec_sync (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (sync_enable),
+      .cfg_i     (cfg_i),
+      .tag_i     (bit_tag),
+      .decision_i(decision),
+      .marker_i  (marker),
+      .lane_o    (sync_lane),
+      .marker_o  (sync_marker)
+  );
+
+  // DECODER SELECT
+  fe_lane_t   [DECISION_LANES-1:0] lane;
+  fe_marker_t [    NumMarkers-1:0] fe_marker;
+
+  always_comb begin
+    lane      = '0;
+    fe_marker = '0;
+    if (sync_enable) begin
+      lane      = sync_lane;
+      fe_marker = sync_marker;
+    end else if (async_enable) begin
+      lane      = async_lane;
+      fe_marker = async_marker;
+    end
+  end
+
+  // FIELD-EVENT REGISTER
+  lvt_fe_reg #(
+      .DECISION_LANES(DECISION_LANES)
+  ) u_fe_reg (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .tag_i   (bit_tag),
+      .lane_i  (lane),
+      .marker_i(fe_marker),
+      .tag_o   (fe_tag_o),
+      .lane_o  (fe_lane_o),
+      .marker_o(fe_marker_o)
+  );
+
+  // ASSERTIONS
+  `LVT_ASSERT(OneDecoder_A, !(sync_enable && async_enable))
+  `LVT_ASSERT(IdleQuiet_A, !enable_i |-> lane == '0 && fe_marker == '0)
+
+endmodule

@@ -1,0 +1,302 @@
+// Top level of the trigger engine, parameterized for every build.
+module lvt_top
+  import lvt_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS   = 16,
+    parameter int unsigned SPC            = 16,
+    parameter int unsigned NUM_SLOTS      = 4,
+    parameter int unsigned NUM_STATES     = 8,
+    parameter int unsigned NUM_COUNTERS   = 4,
+    parameter int unsigned NUM_TIMERS     = 2,
+    parameter int unsigned NUM_CONDITIONS = 8,
+    parameter int unsigned DECISION_LANES = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Samples
+    input  logic [NUM_CHANNELS-1:0][SPC-1:0] sample_i,
+    input  logic                             sample_valid_i,
+    output logic                             sample_ready_o,
+
+    // APB4
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [11:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
+
+    // Trigger
+    output logic    trigger_o,
+    output record_t record_o,
+    output logic    irq_o
+);
+
+  `include "lvt_assert.svh"
+
+  // RESET
+  logic rst_n;
+
+  lvt_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  logic sample_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_ready_q <= 1'b0;
+    end else begin
+      sample_ready_q <= 1'b1;
+    end
+  end
+
+  assign sample_ready_o = sample_ready_q;
+
+  // CONFIGURATION AND CONTROL
+  logic         [  NUM_CHANNELS-1:0][       GlitchW-1:0] glitch_cfg;
+  qual_cfg_t    [ NumQualifiers-1:0]                     qual_cfg;
+  slot_cfg_t    [     NUM_SLOTS-1:0]                     slot_cfg;
+  cmp_cfg_t     [     NUM_SLOTS-1:0][NumComparators-1:0] cmp_cfg;
+  cond_cfg_t    [NUM_CONDITIONS-1:0]                     cond_cfg;
+  branch_cfg_t  [    NUM_STATES-1:0][   NumBranches-1:0] branch_cfg;
+  counter_cfg_t [  NUM_COUNTERS-1:0]                     counter_cfg;
+  timer_cfg_t   [    NUM_TIMERS-1:0]                     timer_cfg;
+  holdoff_cfg_t                                          holdoff_cfg;
+  logic                                                  single_shot;
+  logic         [        EpochW-1:0]                     epoch;
+  logic                                                  commit;
+  logic                                                  disarm;
+
+  // Sequencer and stamp status
+  arm_state_e                                            arm_state;
+  logic         [        StateW-1:0]                     seq_state;
+  logic                                                  overrun;
+  logic         [              31:0]                     trig_count;
+  record_t                                               last_record;
+  logic                                                  last_valid;
+  logic         [           TsW-1:0]                     rearm_ts;
+  logic                                                  rearm_valid;
+  logic                                                  single_trigger;
+
+  lvt_regs #(
+      .NUM_CHANNELS  (NUM_CHANNELS),
+      .SPC           (SPC),
+      .NUM_SLOTS     (NUM_SLOTS),
+      .NUM_STATES    (NUM_STATES),
+      .NUM_COUNTERS  (NUM_COUNTERS),
+      .NUM_TIMERS    (NUM_TIMERS),
+      .NUM_CONDITIONS(NUM_CONDITIONS),
+      .DECISION_LANES(DECISION_LANES)
+  ) u_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .prdata_o        (prdata_o),
+      .pready_o        (pready_o),
+      .pslverr_o       (pslverr_o),
+      .arm_state_i     (arm_state),
+      .state_i         (seq_state),
+      .overrun_i       (overrun),
+      .trig_count_i    (trig_count),
+      .last_record_i   (last_record),
+      .last_valid_i    (last_valid),
+      .rearm_ts_i      (rearm_ts),
+      .rearm_valid_i   (rearm_valid),
+      .single_trigger_i(single_trigger),
+      .glitch_o        (glitch_cfg),
+      .qual_cfg_o      (qual_cfg),
+      .slot_cfg_o      (slot_cfg),
+      .cmp_cfg_o       (cmp_cfg),
+      .cond_cfg_o      (cond_cfg),
+      .branch_cfg_o    (branch_cfg),
+      .counter_cfg_o   (counter_cfg),
+      .timer_cfg_o     (timer_cfg),
+      .holdoff_cfg_o   (holdoff_cfg),
+      .single_shot_o   (single_shot),
+      .epoch_o         (epoch),
+      .commit_o        (commit),
+      .disarm_o        (disarm),
+      .irq_o           (irq_o)
+  );
+
+  // FRONT END
+  word_tag_t                                            line_tag;
+  logic      [    NUM_SLOTS-1:0][NumLines-1:0][SPC-1:0] line_level;
+  logic      [    NUM_SLOTS-1:0][NumLines-1:0][SPC-1:0] line_edge;
+  logic      [NumQualifiers-1:0]                        qual_valid;
+  logic      [NumQualifiers-1:0][    PosW-1:0]          qual_pos;
+
+  lvt_front #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .SPC         (SPC),
+      .NUM_SLOTS   (NUM_SLOTS)
+  ) u_front (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .sample_i      (sample_i),
+      .sample_valid_i(sample_valid_i),
+      .sample_ready_i(sample_ready_q),
+      .epoch_i       (epoch),
+      .glitch_i      (glitch_cfg),
+      .slot_cfg_i    (slot_cfg),
+      .qual_cfg_i    (qual_cfg),
+      .line_tag_o    (line_tag),
+      .line_level_o  (line_level),
+      .line_edge_o   (line_edge),
+      .qual_valid_o  (qual_valid),
+      .qual_pos_o    (qual_pos)
+  );
+
+  // SLOTS
+  logic [NUM_SLOTS-1:0] slot_enable;
+  word_tag_t [NUM_SLOTS-1:0] fe_tag;
+  fe_lane_t [NUM_SLOTS-1:0][DECISION_LANES-1:0] fe_lane;
+  fe_marker_t [NUM_SLOTS-1:0][NumMarkers-1:0] fe_marker;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    lvt_slot #(
+        .SPC           (SPC),
+        .DECISION_LANES(DECISION_LANES)
+    ) u_slot (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .enable_i   (slot_enable[s]),
+        .cfg_i      (slot_cfg[s]),
+        .tag_i      (line_tag),
+        .level_i    (line_level[s]),
+        .edge_i     (line_edge[s]),
+        .fe_tag_o   (fe_tag[s]),
+        .fe_lane_o  (fe_lane[s]),
+        .fe_marker_o(fe_marker[s])
+    );
+  end
+
+  // CONDITION TREE
+  word_tag_t                                            tree_tag;
+  logic      [NUM_CONDITIONS-1:0][SPC-1:0]              fire;
+  logic      [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source;
+  field_id_e [NUM_CONDITIONS-1:0][SPC-1:0]              field;
+
+  lvt_tree #(
+      .NUM_SLOTS     (NUM_SLOTS),
+      .SPC           (SPC),
+      .DECISION_LANES(DECISION_LANES),
+      .NUM_CONDITIONS(NUM_CONDITIONS)
+  ) u_tree (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .slot_enable_i(slot_enable),
+      .cmp_cfg_i    (cmp_cfg),
+      .cond_cfg_i   (cond_cfg),
+      .tag_i        (fe_tag[0]),
+      .fe_lane_i    (fe_lane),
+      .fe_marker_i  (fe_marker),
+      .qual_valid_i (qual_valid),
+      .qual_pos_i   (qual_pos),
+      .tag_o        (tree_tag),
+      .fire_o       (fire),
+      .source_o     (source),
+      .field_o      (field)
+  );
+
+  // SEQUENCER
+  word_tag_t               seq_tag;
+  logic                    seq_trigger;
+  logic      [   PosW-1:0] trig_pos;
+  logic      [ StateW-1:0] trig_state;
+  logic      [SourceW-1:0] trig_source;
+  field_id_e               trig_field;
+  logic                    rearm;
+  logic      [   PosW-1:0] rearm_pos;
+
+  lvt_seq #(
+      .NUM_SLOTS     (NUM_SLOTS),
+      .SPC           (SPC),
+      .NUM_STATES    (NUM_STATES),
+      .NUM_COUNTERS  (NUM_COUNTERS),
+      .NUM_TIMERS    (NUM_TIMERS),
+      .NUM_CONDITIONS(NUM_CONDITIONS)
+  ) u_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .commit_i     (commit),
+      .disarm_i     (disarm),
+      .epoch_i      (epoch),
+      .single_shot_i(single_shot),
+      .branch_cfg_i (branch_cfg),
+      .counter_cfg_i(counter_cfg),
+      .timer_cfg_i  (timer_cfg),
+      .holdoff_cfg_i(holdoff_cfg),
+      .slot_cfg_i   (slot_cfg),
+      .cond_cfg_i   (cond_cfg),
+      .tag_i        (tree_tag),
+      .fire_i       (fire),
+      .source_i     (source),
+      .field_i      (field),
+      .tag_o        (seq_tag),
+      .trigger_o    (seq_trigger),
+      .trig_pos_o   (trig_pos),
+      .trig_state_o (trig_state),
+      .trig_source_o(trig_source),
+      .trig_field_o (trig_field),
+      .rearm_o      (rearm),
+      .rearm_pos_o  (rearm_pos),
+      .arm_state_o  (arm_state),
+      .state_o      (seq_state),
+      .overrun_o    (overrun),
+      .slot_enable_o(slot_enable)
+  );
+
+  // TIMESTAMP AND RECORD
+  lvt_stamp #(
+      .SPC(SPC)
+  ) u_stamp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .commit_i        (commit),
+      .disarm_i        (disarm),
+      .epoch_i         (epoch),
+      .single_shot_i   (single_shot),
+      .tag_i           (seq_tag),
+      .trigger_i       (seq_trigger),
+      .trig_pos_i      (trig_pos),
+      .trig_state_i    (trig_state),
+      .trig_source_i   (trig_source),
+      .trig_field_i    (trig_field),
+      .rearm_i         (rearm),
+      .rearm_pos_i     (rearm_pos),
+      .trigger_o       (trigger_o),
+      .record_o        (record_o),
+      .trig_count_o    (trig_count),
+      .last_record_o   (last_record),
+      .last_valid_o    (last_valid),
+      .rearm_ts_o      (rearm_ts),
+      .rearm_valid_o   (rearm_valid),
+      .single_trigger_o(single_trigger)
+  );
+
+  // ASSERTIONS
+  `LVT_ASSERT_CLK(a_ready_stays, clk_i, rst_n, sample_ready_o |=> sample_ready_o)
+  `LVT_ASSERT_CLK(a_trigger_quiet_after_disarm, clk_i, rst_n, disarm |=> !trigger_o)
+  `LVT_ASSERT_CLK(a_pready_with_sample_ready, clk_i, rst_n, pready_o == sample_ready_o)
+
+  // Slots run in lockstep, so only slot 0 passes its tag on.
+  for (genvar s = 1; s < NUM_SLOTS; s++) begin : g_tag_check
+    `LVT_ASSERT_CLK(a_slot_tags_match, clk_i, rst_n, fe_tag[s] == fe_tag[0])
+  end
+
+endmodule
