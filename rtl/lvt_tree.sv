@@ -121,19 +121,26 @@ module lvt_tree
     end
   end
 
+  // A decision that yields no field bit and no error leaves an empty lane, so
+  // order is checked between used lanes only.
   always_comb begin
     lanes_ordered = '1;
     positions_inside = '1;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      logic            seen;
+      logic [PosW-1:0] last_pos;
+      seen = 1'b0;
+      last_pos = '0;
       for (int unsigned k = 0; k < DECISION_LANES; k++) begin
         if ((fe_lane_i[s][k].valid || fe_lane_i[s][k].err_valid) && 32'(fe_lane_i[s][k].pos) >= SPC) begin
           positions_inside[s] = 1'b0;
         end
-        if (k > 0 && (fe_lane_i[s][k].valid || fe_lane_i[s][k].err_valid)) begin
-          if (!(fe_lane_i[s][k-1].valid || fe_lane_i[s][k-1].err_valid) ||
-              fe_lane_i[s][k-1].pos >= fe_lane_i[s][k].pos) begin
+        if (fe_lane_i[s][k].valid || fe_lane_i[s][k].err_valid) begin
+          if (seen && last_pos >= fe_lane_i[s][k].pos) begin
             lanes_ordered[s] = 1'b0;
           end
+          seen = 1'b1;
+          last_pos = fe_lane_i[s][k].pos;
         end
       end
       for (int unsigned m = 0; m < NumMarkers; m++) begin

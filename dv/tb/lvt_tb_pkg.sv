@@ -1,0 +1,2027 @@
+package lvt_tb_pkg;
+  import lvt_pkg::*;
+  import lvt_model_pkg::*;
+
+  // CONSTANTS
+  localparam int unsigned WordChannels = MaxChannels;
+  localparam int unsigned WordSamples = MaxSpc;
+  localparam int unsigned RecordDelay = 11;  // clocks after the next accepted word
+  localparam int unsigned AcceptRing = 1024;
+  localparam int unsigned FracScale = 256;
+  localparam int unsigned PeriodTop = 1 << 24;
+  localparam int MismatchMaxPpm = 30000;
+  localparam int unsigned MessageLimit = 30;
+  localparam bit [31:0] IdValue = 32'h4C56_5401;
+
+  typedef bit [WordChannels-1:0][WordSamples-1:0] sample_word_t;
+
+  bit test_ended;  // set once the test prints its result line
+
+  // GLOBAL REGISTERS
+  localparam bit [11:0] AddrId = 12'h000;
+  localparam bit [11:0] AddrBuild0 = 12'h004;
+  localparam bit [11:0] AddrBuild1 = 12'h008;
+  localparam bit [11:0] AddrCtrl = 12'h00C;
+  localparam bit [11:0] AddrMode = 12'h010;
+  localparam bit [11:0] AddrStatus = 12'h014;
+  localparam bit [11:0] AddrError = 12'h018;
+  localparam bit [11:0] AddrErrorAddr = 12'h01C;
+  localparam bit [11:0] AddrIrqStatus = 12'h020;
+  localparam bit [11:0] AddrIrqEnable = 12'h024;
+  localparam bit [11:0] AddrTrigCount = 12'h028;
+  localparam bit [11:0] AddrLastTsLo = 12'h030;
+  localparam bit [11:0] AddrLastTsHi = 12'h034;
+  localparam bit [11:0] AddrLastInfo = 12'h038;
+  localparam bit [11:0] AddrRearmTsLo = 12'h040;
+  localparam bit [11:0] AddrRearmTsHi = 12'h044;
+
+  localparam bit [31:0] CtrlArm = 32'h1;
+  localparam bit [31:0] CtrlDisarm = 32'h2;
+
+  // CONFIGURATION REGISTER OFFSETS
+  localparam int unsigned QualCtrl = 'h00;
+  localparam int unsigned QualMask = 'h04;
+  localparam int unsigned QualMargin = 'h08;
+  localparam int unsigned QualMin = 'h0C;
+  localparam int unsigned QualMax = 'h10;
+  localparam int unsigned SlotProto = 'h00;
+  localparam int unsigned SlotLines = 'h04;
+  localparam int unsigned SlotPeriod = 'h08;
+  localparam int unsigned SlotSample = 'h0C;
+  localparam int unsigned SlotFrac = 'h10;
+  localparam int unsigned SlotSjw = 'h14;
+  localparam int unsigned SlotUart = 'h18;
+  localparam int unsigned SlotSpi = 'h1C;
+  localparam int unsigned SlotExt = 'h20;
+  localparam int unsigned CmpCtrl = 'h0;
+  localparam int unsigned CmpA = 'h4;
+  localparam int unsigned CmpB = 'h8;
+  localparam int unsigned CondCtrl = 'h0;
+  localparam int unsigned CondSlots = 'h4;
+  localparam int unsigned CounterCtrl = 'h0;
+  localparam int unsigned CounterLimit = 'h4;
+  localparam int unsigned TimerState = 'h0;
+  localparam int unsigned TimerLenLo = 'h4;
+  localparam int unsigned TimerLenHi = 'h8;
+  localparam bit [11:0] AddrHoldoffCtrl = 12'h780;
+  localparam bit [11:0] AddrHoldoffLenLo = 12'h784;
+  localparam bit [11:0] AddrHoldoffLenHi = 12'h788;
+  localparam bit [11:0] AddrHoldoffEvents = 12'h78C;
+
+  function automatic bit [11:0] glitch_addr(int unsigned channel);
+    return 12'(12'h100 + 4 * channel);
+  endfunction
+
+  function automatic bit [11:0] qual_addr(int unsigned qual, int unsigned offset);
+    return 12'(12'h180 + 'h20 * qual + offset);
+  endfunction
+
+  function automatic bit [11:0] slot_addr(int unsigned slot, int unsigned offset);
+    return 12'(12'h200 + 'h40 * slot + offset);
+  endfunction
+
+  function automatic bit [11:0] cmp_addr(int unsigned slot, int unsigned cmp, int unsigned offset);
+    return 12'(12'h400 + 'h40 * slot + 'h10 * cmp + offset);
+  endfunction
+
+  function automatic bit [11:0] cond_addr(int unsigned cond, int unsigned offset);
+    return 12'(12'h500 + 'h10 * cond + offset);
+  endfunction
+
+  function automatic bit [11:0] branch_addr(int unsigned state, int unsigned branch);
+    return 12'(12'h600 + 'h10 * state + 4 * branch);
+  endfunction
+
+  function automatic bit [11:0] counter_addr(int unsigned counter, int unsigned offset);
+    return 12'(12'h700 + 'h10 * counter + offset);
+  endfunction
+
+  function automatic bit [11:0] timer_addr(int unsigned timer, int unsigned offset);
+    return 12'(12'h740 + 'h10 * timer + offset);
+  endfunction
+
+  function automatic lvt_build_t build_params(bit small_build);
+    lvt_build_t build;
+    if (small_build) begin
+      build.num_channels = 4;
+      build.spc = 8;
+      build.num_slots = 2;
+      build.num_states = 4;
+      build.num_counters = 2;
+      build.num_timers = 1;
+      build.num_conditions = 4;
+      build.decision_lanes = 2;
+    end else begin
+      build.num_channels = 16;
+      build.spc = 16;
+      build.num_slots = 4;
+      build.num_states = 8;
+      build.num_counters = 4;
+      build.num_timers = 2;
+      build.num_conditions = 8;
+      build.decision_lanes = 3;
+    end
+    return build;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // REGISTER IMAGE
+  class lvt_reg_image;
+    lvt_build_t build;
+    bit [31:0] regs[int unsigned];
+    bit [31:0] masks[int unsigned];
+
+    function new(lvt_build_t build);
+      this.build = build;
+      reset();
+    endfunction
+
+    function void define(bit [11:0] addr, bit [31:0] reset_value, bit [31:0] mask);
+      regs[int'(addr)]  = reset_value;
+      masks[int'(addr)] = mask;
+    endfunction
+
+    function void reset();
+      regs.delete();
+      masks.delete();
+      define(AddrMode, 0, 32'h1);
+      for (int unsigned ch = 0; ch < build.num_channels; ch++) begin
+        define(glitch_addr(ch), 0, 32'h1F);
+      end
+      for (int unsigned q = 0; q < NumQualifiers; q++) begin
+        define(qual_addr(q, QualCtrl), 0, 32'h0031_F1F3);
+        define(qual_addr(q, QualMask), 0, 32'h0000_FFFF);
+        define(qual_addr(q, QualMargin), 0, 32'h0000_FFFF);
+        define(qual_addr(q, QualMin), 0, 32'hFFFF_FFFF);
+        define(qual_addr(q, QualMax), 0, 32'hFFFF_FFFF);
+      end
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        define(slot_addr(s, SlotProto), 0, 32'h7);
+        define(slot_addr(s, SlotLines), 0, 32'h001F_1F1F);
+        define(slot_addr(s, SlotPeriod), 8, 32'h01FF_FFFF);
+        define(slot_addr(s, SlotSample), 4, 32'h01FF_FFFF);
+        define(slot_addr(s, SlotFrac), 0, 32'h0000_FFFF);
+        define(slot_addr(s, SlotSjw), 1, 32'h00FF_FFFF);
+        define(slot_addr(s, SlotUart), 8, 32'h0000_017F);
+        define(slot_addr(s, SlotSpi), 8, 32'h0000_0F3F);
+        define(slot_addr(s, SlotExt), 0, 32'h1);
+        for (int unsigned c = 0; c < NumComparators; c++) begin
+          define(cmp_addr(s, c, CmpCtrl), 0, 32'h00F1_3F07);
+          define(cmp_addr(s, c, CmpA), 0, 32'hFFFF_FFFF);
+          define(cmp_addr(s, c, CmpB), 0, 32'hFFFF_FFFF);
+        end
+      end
+      for (int unsigned k = 0; k < build.num_conditions; k++) begin
+        define(cond_addr(k, CondCtrl), 0, 32'h0000_03F3);
+        define(cond_addr(k, CondSlots), 0, 32'h1F1F_1F1F);
+      end
+      for (int unsigned st = 0; st < build.num_states; st++) begin
+        for (int unsigned b = 0; b < NumBranches; b++) begin
+          define(branch_addr(st, b), 0, 32'h0073_1377);
+        end
+      end
+      for (int unsigned k = 0; k < build.num_counters; k++) begin
+        define(counter_addr(k, CounterCtrl), 0, 32'h77);
+        define(counter_addr(k, CounterLimit), 1, 32'h01FF_FFFF);
+      end
+      for (int unsigned k = 0; k < build.num_timers; k++) begin
+        define(timer_addr(k, TimerState), 0, 32'h7);
+        define(timer_addr(k, TimerLenLo), 16, 32'hFFFF_FFFF);
+        define(timer_addr(k, TimerLenHi), 0, 32'hFF);
+      end
+      define(AddrHoldoffCtrl, 0, 32'h71);
+      define(AddrHoldoffLenLo, 16, 32'hFFFF_FFFF);
+      define(AddrHoldoffLenHi, 0, 32'hFF);
+      define(AddrHoldoffEvents, 1, 32'h01FF_FFFF);
+    endfunction
+
+    function bit shadowed(bit [11:0] addr);
+      return regs.exists(int'(addr));
+    endfunction
+
+    function void write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      bit [31:0] byte_mask;
+      bit [31:0] keep;
+      if (!shadowed(addr)) return;
+      byte_mask = '0;
+      for (int b = 0; b < 4; b++) begin
+        if (strb[b]) byte_mask[8*b+:8] = 8'hFF;
+      end
+      keep = byte_mask & masks[int'(addr)];
+      regs[int'(addr)] = (regs[int'(addr)] & ~keep) | (data & keep);
+    endfunction
+
+    function bit global_mapped(bit [11:0] addr);
+      case (addr)
+        AddrId, AddrBuild0, AddrBuild1, AddrCtrl, AddrMode, AddrStatus, AddrError, AddrErrorAddr,
+        AddrIrqStatus, AddrIrqEnable, AddrTrigCount, AddrLastTsLo, AddrLastTsHi, AddrLastInfo,
+        AddrRearmTsLo, AddrRearmTsHi:
+        return 1;
+        default: return 0;
+      endcase
+    endfunction
+
+    function bit mapped(bit [11:0] addr);
+      bit [11:0] word_addr;
+      word_addr = {addr[11:2], 2'b00};
+      return global_mapped(word_addr) || shadowed(word_addr);
+    endfunction
+  endclass
+
+  // SLOT SETUP
+  class lvt_slot_setup;
+    proto_e focus;  // protocol forced on the first slot
+    bit first;
+    bit long_period;
+    int unsigned long_log2 = 24;
+    int unsigned spc;
+
+    rand proto_e proto;
+    rand int unsigned traffic_roll;  // 0 keeps the slot idle
+    rand int unsigned period_band;
+    rand int unsigned period_int;
+    rand int unsigned period_frac;
+    rand int unsigned sample_int;
+    rand int unsigned sample_frac;
+    rand int unsigned sample_style;
+    rand int unsigned sjw;
+    rand int unsigned sjw_style;
+    rand int unsigned data_bits;
+    rand int unsigned parity;
+    rand bit stop2;
+    rand int unsigned word_bits;
+    rand bit msb_first;
+    rand bit cpol;
+    rand bit cpha;
+    rand bit cs_high;
+    rand bit clock_invert;
+    rand bit data_invert;
+    rand bit select_invert;
+    rand int mismatch_ppm;
+    rand int unsigned jitter;
+    rand int unsigned half_min;
+    rand int unsigned half_max;
+    rand int unsigned error_percent;
+    rand int unsigned glitch_percent;
+    rand int unsigned drop_percent;
+    rand int unsigned min_gap_percent;
+    rand bit [31:0] hot_value;
+
+    // Non-random results of the channel allocation
+    int unsigned channel[NumLines];
+    real bus_period_fixed;  // overrides the mismatch when set
+
+    constraint c_proto {
+      proto inside {PROTO_OFF, PROTO_UART, PROTO_SPI};
+      first -> proto == focus;
+      traffic_roll < 7;
+      first -> traffic_roll != 0;
+    }
+
+    constraint c_period {
+      period_frac < FracScale;
+      sample_frac < FracScale;
+      long_period ->
+      period_int inside {[(1 << long_log2) - (1 << (long_log2 - 4)) : (1 << long_log2)]};
+      period_band dist {
+        0 := 35,
+        1 := 60,
+        2 := 5
+      };
+      (!long_period && period_band == 0) -> period_int inside {[8 : 16]};
+      (!long_period && period_band == 1) -> period_int inside {[17 : 100]};
+      (!long_period && period_band == 2) -> period_int inside {[101 : 1000]};
+      period_int == PeriodTop -> period_frac == 0;
+    }
+
+    constraint c_sample {
+      sample_style dist {
+        0 := 8,
+        1 := 2
+      };
+      sample_int >= 1;
+      sample_int < period_int;
+      sample_style == 0 -> (sample_int * 4 >= period_int && sample_int * 4 <= period_int * 3);
+    }
+
+    constraint c_sjw {
+      sjw_style dist {
+        0 := 7,
+        1 := 2,
+        2 := 1
+      };
+      sjw + 6 <= period_int;
+      sjw_style == 0 -> (sjw >= 1 && sjw * 8 <= period_int + 8);
+      sjw_style == 1 -> sjw == 0;
+      sjw_style == 2 -> sjw == period_int - 6;
+    }
+
+    constraint c_format {
+      data_bits inside {[5 : 9]};
+      parity <= 4;
+      word_bits inside {[4 : 32]};
+    }
+
+    constraint c_bus {
+      mismatch_ppm inside {[-MismatchMaxPpm : MismatchMaxPpm]};
+      period_int < 16 -> jitter == 0;
+      jitter <= 2;
+      half_min inside {[4 : 40]};
+      half_max inside {[4 : 60]};
+      half_max >= half_min;
+      error_percent dist {
+        0 := 3,
+        [1 : 20] := 7
+      };
+      glitch_percent <= 40;
+      drop_percent dist {
+        0 := 5,
+        [1 : 30] := 5
+      };
+      min_gap_percent <= 100;
+    }
+
+    function bit traffic();
+      return traffic_roll != 0;
+    endfunction
+
+    function real period_real();
+      return real'(period_int) + real'(period_frac) / FracScale;
+    endfunction
+
+    function real bus_period();
+      if (bus_period_fixed > 0.0) return bus_period_fixed;
+      return period_real() * (1.0 + real'(mismatch_ppm) / 1.0e6);
+    endfunction
+
+    function int unsigned width();
+      return (proto == PROTO_SPI) ? word_bits : data_bits;
+    endfunction
+
+    function bit [31:0] width_mask();
+      return (width() >= 32) ? 32'hFFFF_FFFF : ((32'h1 << width()) - 1);
+    endfunction
+
+    // Shortest pulse the bus makes, so a glitch filter never eats a real bit
+    function int unsigned shortest_pulse();
+      if (proto == PROTO_SPI) return half_min;
+      return int'($floor(bus_period())) - 2 * jitter - 1;
+    endfunction
+  endclass
+
+  // CONFIGURATION
+  class lvt_config;
+    lvt_build_t build;
+    proto_e focus;
+    bit long_period;
+    lvt_slot_setup slots[MaxSlots];
+
+    rand int unsigned num_states_used;
+    rand bit single_shot;
+    rand int unsigned holdoff_style;
+    rand int unsigned bubble_percent;
+    rand int unsigned bubble_burst;
+    rand int unsigned frames;
+
+    constraint c_seq {
+      num_states_used inside {[1 : 2]};
+      single_shot dist {
+        0 := 4,
+        1 := 1
+      };
+      holdoff_style dist {
+        0 := 3,
+        1 := 4,
+        2 := 2,
+        3 := 1
+      };
+    }
+
+    constraint c_traffic {
+      bubble_percent dist {
+        0 := 4,
+        [1 : 5] := 4,
+        [6 : 30] := 2
+      };
+      bubble_burst inside {[1 : 4]};
+      frames inside {[20 : 150]};
+    }
+
+    bit [NumLines-1:0] line_used[MaxSlots];
+    bit [4:0] glitch[MaxChannels];
+    bit channel_used[MaxChannels];
+    int unsigned channel_limit[MaxChannels];
+
+    cmp_cfg_t cmp[MaxSlots][NumComparators];
+    cond_cfg_t cond[MaxConditions];
+    branch_cfg_t branch[MaxStates][NumBranches];
+    int unsigned holdoff_length_lo;
+    int unsigned holdoff_length_hi;
+
+    function new(lvt_build_t build);
+      this.build = build;
+      for (int s = 0; s < MaxSlots; s++) begin
+        slots[s] = new();
+      end
+    endfunction
+
+    // Random draw of the slots and the scalar knobs, then the derived fields
+    function bit draw(proto_e focus, bit long_period, int unsigned long_log2 = 24);
+      this.focus = focus;
+      this.long_period = long_period;
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        slots[s].focus = focus;
+        slots[s].first = (s == 0);
+        slots[s].long_period = long_period && (s == 0);
+        slots[s].long_log2 = long_log2;
+        slots[s].spc = build.spc;
+        if (slots[s].randomize() == 0) return 0;
+      end
+      if (this.randomize() == 0) return 0;
+      if (long_period) begin
+        slots[0].data_bits = 5;
+        slots[0].parity = PARITY_NONE;
+        slots[0].stop2 = 0;
+        slots[0].error_percent = 0;
+        frames = 1;
+      end
+      return 1;
+    endfunction
+
+    function void finish();
+      allocate_channels();
+      draw_glitch();
+      draw_tree();
+    endfunction
+
+    function void draw_tree();
+      draw_comparators();
+      draw_conditions();
+      draw_branches();
+      draw_holdoff();
+    endfunction
+
+    function bit slot_active(int unsigned s);
+      return s < build.num_slots && slots[s].proto != PROTO_OFF;
+    endfunction
+
+    // CHANNEL ALLOCATION
+    function void allocate_channels();
+      int unsigned order  [$];
+      int unsigned next;
+      int unsigned needed;
+      for (int unsigned ch = 0; ch < build.num_channels; ch++) begin
+        order.push_back(ch);
+        channel_used[ch]  = 0;
+        channel_limit[ch] = build.spc;
+      end
+      order.shuffle();
+      next = 0;
+      for (int unsigned s = 0; s < MaxSlots; s++) begin
+        line_used[s] = '0;
+        for (int l = 0; l < NumLines; l++) begin
+          slots[s].channel[l] = pick(0, build.num_channels - 1);
+        end
+        if (!slot_active(s)) continue;
+        if (slots[s].proto == PROTO_SPI) begin
+          line_used[s] = 3'b111;
+        end else begin
+          line_used[s] = 3'b010;
+        end
+        needed = $countones(line_used[s]);
+        if (next + needed > build.num_channels) begin
+          slots[s].proto = PROTO_OFF;
+          line_used[s]   = '0;
+          continue;
+        end
+        for (int l = 0; l < NumLines; l++) begin
+          if (line_used[s][l]) begin
+            slots[s].channel[l] = order[next];
+            channel_used[order[next]] = 1;
+            next++;
+          end
+        end
+      end
+    endfunction
+
+    function void draw_glitch();
+      int unsigned limit;
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        if (!slot_active(s)) continue;
+        for (int l = 0; l < NumLines; l++) begin
+          if (!line_used[s][l]) continue;
+          limit = slots[s].shortest_pulse();
+          if (limit < channel_limit[slots[s].channel[l]])
+            channel_limit[slots[s].channel[l]] = limit;
+        end
+      end
+      for (int unsigned ch = 0; ch < MaxChannels; ch++) begin
+        glitch[ch] = '0;
+        if (ch >= build.num_channels) continue;
+        if (chance(35)) continue;
+        glitch[ch] = 5'(pick(1, channel_limit[ch]));
+      end
+    endfunction
+
+    // COMPARATORS
+    function field_id_e draw_field(proto_e proto);
+      int unsigned roll;
+      roll = pick(0, 99);
+      if (proto == PROTO_SPI) begin
+        if (roll < 78) return SPI_WORD;
+        if (roll < 93) return SPI_CS_ABORT;
+        return BITRATE_ERR;
+      end
+      if (roll < 64) return UART_DATA;
+      if (roll < 73) return UART_PARITY;
+      if (roll < 82) return UART_PARITY_ERR;
+      if (roll < 91) return UART_FRAME_ERR;
+      return UART_BREAK;
+    endfunction
+
+    function int unsigned field_width(int unsigned s, field_id_e field);
+      if (field == UART_DATA || field == SPI_WORD) return slots[s].width();
+      return 1;
+    endfunction
+
+    function bit [31:0] random_mask(int unsigned width);
+      bit [31:0] full;
+      full = (width >= 32) ? 32'hFFFF_FFFF : ((32'h1 << width) - 1);
+      case (pick(
+          0, 9
+      ))
+        0: return '0;
+        1, 2, 3: return full;
+        4: return 32'h1 << pick(0, width - 1);
+        5: return $urandom;
+        default: return $urandom & full;
+      endcase
+    endfunction
+
+    function void draw_comparator(int unsigned s, int unsigned c);
+      cmp_cfg_t entry;
+      int unsigned width;
+      bit [31:0] hot;
+      bit [31:0] spread;
+      bit [31:0] full;
+      entry = '0;
+      entry.enable = chance(75);
+      entry.kind = cmp_kind_e'(pick(0, 3));
+      entry.field = draw_field(slots[s].proto);
+      entry.occ_any = chance(70);
+      if (slots[s].proto == PROTO_SPI) begin
+        entry.occurrence = OccW'(pick(0, 3));
+      end else begin
+        entry.occurrence = OccW'(chance(80) ? 0 : pick(1, 15));
+      end
+      width = field_width(s, entry.field);
+      full = (width >= 32) ? 32'hFFFF_FFFF : ((32'h1 << width) - 1);
+      hot = (width == 1) ? 32'h1 : (slots[s].hot_value & full);
+      spread = 32'(pick(0, 3)) << pick(0, (width > 2) ? width - 2 : 0);
+      case (entry.kind)
+        CMP_MASK_EQ, CMP_MASK_NE: begin
+          entry.a = chance(80) ? hot : ($urandom & full);
+          entry.b = (width == 1) ? 32'h1 : random_mask(width);
+        end
+        CMP_IN_RANGE: begin
+          entry.a = (hot > spread) ? hot - spread : 0;
+          entry.b = (full - hot > spread) ? hot + spread : full;
+          if (chance(10)) entry.b = $urandom;
+        end
+        default: begin
+          entry.a = $urandom & full;
+          entry.b = $urandom & full;
+          if (entry.a > entry.b) begin
+            entry.a = entry.b;
+            entry.b = $urandom & full;
+            if (entry.b < entry.a) entry.b = full;
+          end
+        end
+      endcase
+      cmp[s][c] = entry;
+    endfunction
+
+    function void draw_comparators();
+      for (int unsigned s = 0; s < MaxSlots; s++) begin
+        for (int unsigned c = 0; c < NumComparators; c++) begin
+          cmp[s][c] = '0;
+          if (slot_active(s)) draw_comparator(s, c);
+        end
+      end
+    endfunction
+
+    // CONDITIONS
+    function bit [NumComparators-1:0] enabled_comparators(int unsigned s);
+      bit [NumComparators-1:0] mask;
+      for (int unsigned c = 0; c < NumComparators; c++) begin
+        mask[c] = cmp[s][c].enable;
+      end
+      return mask;
+    endfunction
+
+    function void draw_condition(int unsigned k);
+      cond_cfg_t entry;
+      bit [NumComparators-1:0] enabled;
+      bit [NumComparators-1:0] chosen;
+      entry = '0;
+      entry.enable = (k == 0) || chance(50);
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        if (!slot_active(s)) continue;
+        if (!((k == 0 && s == 0) || chance(45))) continue;
+        enabled = enabled_comparators(s);
+        if (enabled == '0) begin
+          cmp[s][0].enable = 1;
+          enabled = 4'b0001;
+        end
+        chosen = enabled & NumComparators'($urandom);
+        if (chosen == '0 || chance(30)) chosen = enabled;
+        entry.slot_mask[s] = 1;
+        entry.cmp_mask[s]  = chosen;
+        entry.slot_and[s]  = chance(20);
+      end
+      entry.top_and = chance(20);
+      cond[k] = entry;
+    endfunction
+
+    function void draw_conditions();
+      for (int unsigned k = 0; k < MaxConditions; k++) begin
+        cond[k] = '0;
+        if (k < build.num_conditions) draw_condition(k);
+      end
+    endfunction
+
+    function int unsigned enabled_condition();
+      int unsigned candidates[$];
+      for (int unsigned k = 0; k < build.num_conditions; k++) begin
+        if (cond[k].enable && cond[k].slot_mask != '0) candidates.push_back(k);
+      end
+      return candidates[pick(0, candidates.size()-1)];
+    endfunction
+
+    // BRANCHES
+    function branch_cfg_t idle_branch();
+      branch_cfg_t entry;
+      entry = '0;
+      entry.kind = BR_COND;
+      entry.index = CondW'(pick(0, build.num_conditions - 1));
+      entry.window = WIN_NONE;
+      entry.window_timer = 1'(pick(0, build.num_timers - 1));
+      entry.action = action_e'(pick(0, 2));
+      entry.target = StateW'(pick(0, build.num_states - 1));
+      return entry;
+    endfunction
+
+    function branch_cfg_t cond_branch(action_e action, int unsigned target);
+      branch_cfg_t entry;
+      entry = idle_branch();
+      entry.enable = 1;
+      entry.index = CondW'(enabled_condition());
+      entry.action = action;
+      entry.target = StateW'(target);
+      return entry;
+    endfunction
+
+    function void draw_branches();
+      int unsigned slot_index;
+      for (int unsigned st = 0; st < MaxStates; st++) begin
+        for (int unsigned b = 0; b < NumBranches; b++) begin
+          branch[st][b] = (st < build.num_states) ? idle_branch() : '0;
+        end
+      end
+      slot_index = chance(70) ? 0 : pick(1, NumBranches - 1);
+      if (num_states_used == 1) begin
+        branch[0][slot_index] = cond_branch(ACT_TRIGGER, 0);
+        if (slot_index > 0 && chance(40)) branch[0][0] = cond_branch(ACT_RESTART, 0);
+      end else begin
+        branch[0][slot_index] = cond_branch(ACT_ADVANCE, 1);
+        branch[1][0] = cond_branch(ACT_TRIGGER, 0);
+        if (chance(40)) branch[1][pick(1, NumBranches-1)] = cond_branch(ACT_RESTART, 0);
+        if (chance(20)) begin
+          branch[1][1] = branch[1][0];
+          branch[1][0] = cond_branch(ACT_RESTART, 0);
+        end
+      end
+    endfunction
+
+    function void draw_holdoff();
+      longint unsigned length;
+      case (holdoff_style)
+        0: length = build.spc;
+        1: length = pick(build.spc, 400);
+        2: length = pick(401, 20000);
+        default: length = longint'(pick(20001, 400000));
+      endcase
+      holdoff_length_lo = length[31:0];
+      holdoff_length_hi = 0;
+    endfunction
+
+    function string describe();
+      string text;
+      text = "";
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        if (!slot_active(s)) continue;
+        if (slots[s].proto == PROTO_UART) begin
+          text = {
+            text,
+            $sformatf(
+                "slot %0d UART data ch %0d inv %0d, T %0d+%0d/256, SP %0d+%0d/256, SJW %0d, %0d bits, parity %0d, stop %0d, mismatch %0d ppm, traffic %0d; ",
+                s,
+                slots[s].channel[LineData],
+                slots[s].data_invert,
+                slots[s].period_int,
+                slots[s].period_frac,
+                slots[s].sample_int,
+                slots[s].sample_frac,
+                slots[s].sjw,
+                slots[s].data_bits,
+                slots[s].parity,
+                slots[s].stop2 + 1,
+                slots[s].mismatch_ppm,
+                slots[s].traffic()
+            )
+          };
+        end else begin
+          text = {
+            text,
+            $sformatf(
+                "slot %0d SPI ch %0d/%0d/%0d, %0d bits, msb %0d, cpol %0d, cpha %0d, cs high %0d, half %0d..%0d, traffic %0d; ",
+                s,
+                slots[s].channel[LineClock],
+                slots[s].channel[LineData],
+                slots[s].channel[LineSelect],
+                slots[s].word_bits,
+                slots[s].msb_first,
+                slots[s].cpol,
+                slots[s].cpha,
+                slots[s].cs_high,
+                slots[s].half_min,
+                slots[s].half_max,
+                slots[s].traffic()
+            )
+          };
+        end
+      end
+      text = {text, $sformatf("single shot %0d, holdoff %0d", single_shot, holdoff_length_lo)};
+      return text;
+    endfunction
+
+    // REGISTER VALUES
+    function bit [31:0] lines_value(int unsigned s);
+      bit [31:0] value;
+      value = '0;
+      value[3:0] = 4'(slots[s].channel[LineClock]);
+      value[4] = slots[s].clock_invert;
+      value[11:8] = 4'(slots[s].channel[LineData]);
+      value[12] = slots[s].data_invert;
+      value[19:16] = 4'(slots[s].channel[LineSelect]);
+      value[20] = slots[s].select_invert;
+      return value;
+    endfunction
+
+    function bit [31:0] cmp_ctrl_value(cmp_cfg_t entry);
+      bit [31:0] value;
+      value = '0;
+      value[0] = entry.enable;
+      value[2:1] = entry.kind;
+      value[13:8] = entry.field;
+      value[16] = entry.occ_any;
+      value[23:20] = entry.occurrence;
+      return value;
+    endfunction
+
+    function bit [31:0] branch_value(branch_cfg_t entry);
+      bit [31:0] value;
+      value = '0;
+      value[0] = entry.enable;
+      value[2:1] = entry.kind;
+      value[6:4] = entry.index;
+      value[9:8] = entry.window;
+      value[12] = entry.window_timer;
+      value[17:16] = entry.action;
+      value[22:20] = entry.target;
+      return value;
+    endfunction
+
+    function void put_tree(ref bit [31:0] target[int unsigned]);
+      bit [31:0] value;
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        for (int unsigned c = 0; c < NumComparators; c++) begin
+          target[int'(cmp_addr(s, c, CmpCtrl))] = cmp_ctrl_value(cmp[s][c]);
+          target[int'(cmp_addr(s, c, CmpA))] = cmp[s][c].a;
+          target[int'(cmp_addr(s, c, CmpB))] = cmp[s][c].b;
+        end
+      end
+      for (int unsigned k = 0; k < build.num_conditions; k++) begin
+        value = '0;
+        value[0] = cond[k].enable;
+        value[1] = cond[k].top_and;
+        value[7:4] = cond[k].slot_mask;
+        value[9:8] = cond[k].qual_mask;
+        target[int'(cond_addr(k, CondCtrl))] = value;
+        value = '0;
+        for (int unsigned s = 0; s < build.num_slots; s++) begin
+          value[8*s+:4] = cond[k].cmp_mask[s];
+          value[8*s+4]  = cond[k].slot_and[s];
+        end
+        target[int'(cond_addr(k, CondSlots))] = value;
+      end
+      for (int unsigned st = 0; st < build.num_states; st++) begin
+        for (int unsigned b = 0; b < NumBranches; b++) begin
+          target[int'(branch_addr(st, b))] = branch_value(branch[st][b]);
+        end
+      end
+      target[int'(AddrHoldoffCtrl)] = '0;
+      target[int'(AddrHoldoffLenLo)] = holdoff_length_lo;
+      target[int'(AddrHoldoffLenHi)] = holdoff_length_hi;
+      target[int'(AddrMode)] = {31'b0, single_shot};
+    endfunction
+
+    function void put_all(ref bit [31:0] target[int unsigned]);
+      bit [31:0] value;
+      for (int unsigned ch = 0; ch < build.num_channels; ch++) begin
+        target[int'(glitch_addr(ch))] = {27'b0, glitch[ch]};
+      end
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        target[int'(slot_addr(s, SlotProto))] = {29'b0, slots[s].proto};
+        target[int'(slot_addr(s, SlotLines))] = lines_value(s);
+        target[int'(slot_addr(s, SlotPeriod))] = slots[s].period_int;
+        target[int'(slot_addr(s, SlotSample))] = slots[s].sample_int;
+        target[int'(slot_addr(s, SlotFrac))] = {16'b0, 8'(slots[s].sample_frac),
+                                                8'(slots[s].period_frac)};
+        target[int'(slot_addr(s, SlotSjw))] = slots[s].sjw;
+        value = '0;
+        value[3:0] = 4'(slots[s].data_bits);
+        value[6:4] = 3'(slots[s].parity);
+        value[8] = slots[s].stop2;
+        target[int'(slot_addr(s, SlotUart))] = value;
+        value = '0;
+        value[5:0] = 6'(slots[s].word_bits);
+        value[8] = slots[s].msb_first;
+        value[9] = slots[s].cpol;
+        value[10] = slots[s].cpha;
+        value[11] = slots[s].cs_high;
+        target[int'(slot_addr(s, SlotSpi))] = value;
+      end
+      put_tree(target);
+    endfunction
+  endclass
+
+  // STIMULUS: PER-CHANNEL LEVEL CHANGES AT SAMPLE RESOLUTION
+  class lvt_stimulus;
+    int unsigned spc;
+    int unsigned num_channels;
+    longint unsigned now;  // first sample of the next word
+    bit level[WordChannels];
+    bit [WordSamples-1:0] fill;  // samples present in a word of this build
+    longint unsigned change_time[WordChannels][$];
+    bit change_level[WordChannels][$];
+
+    function new(lvt_build_t build);
+      spc = build.spc;
+      num_channels = build.num_channels;
+      fill = WordSamples'((32'h1 << spc) - 1);
+      now = 0;
+      for (int ch = 0; ch < WordChannels; ch++) begin
+        level[ch] = 1'b0;
+      end
+    endfunction
+
+    function bit last_level(int unsigned ch);
+      if (change_level[ch].size() > 0) return change_level[ch][$];
+      return level[ch];
+    endfunction
+
+    function longint unsigned last_time(int unsigned ch);
+      if (change_time[ch].size() > 0) return change_time[ch][$];
+      return now;
+    endfunction
+
+    function bit put(int unsigned ch, longint unsigned at_sample, bit value);
+      if (value == last_level(ch)) return 1;
+      if (at_sample < now || (change_time[ch].size() > 0 && at_sample <= change_time[ch][$]))
+        return 0;
+      change_time[ch].push_back(at_sample);
+      change_level[ch].push_back(value);
+      return 1;
+    endfunction
+
+    function bit busy();
+      for (int unsigned ch = 0; ch < num_channels; ch++) begin
+        if (change_time[ch].size() > 0) return 1;
+      end
+      return 0;
+    endfunction
+
+    function longint unsigned settled();
+      longint unsigned latest;
+      latest = now;
+      for (int unsigned ch = 0; ch < num_channels; ch++) begin
+        if (last_time(ch) > latest) latest = last_time(ch);
+      end
+      return latest;
+    endfunction
+
+    function sample_word_t next_word();
+      sample_word_t word;
+      longint unsigned word_end;
+      word = '0;
+      word_end = now + spc;
+      for (int unsigned ch = 0; ch < num_channels; ch++) begin
+        if (change_time[ch].size() == 0 || change_time[ch][0] >= word_end) begin
+          word[ch] = level[ch] ? fill : '0;
+          continue;
+        end
+        for (int unsigned k = 0; k < spc; k++) begin
+          while (change_time[ch].size() > 0 && change_time[ch][0] <= now + k) begin
+            void'(change_time[ch].pop_front());
+            level[ch] = change_level[ch].pop_front();
+          end
+          word[ch][k] = level[ch];
+        end
+      end
+      now = word_end;
+      return word;
+    endfunction
+  endclass
+
+  // BUS GENERATORS
+  class lvt_bus_gen;
+    lvt_stimulus stim;
+    lvt_slot_setup setup;
+    int unsigned glitch_n[NumLines];
+    longint unsigned horizon;  // next frame may start here
+    int unsigned frames_left;
+    int unsigned frames_sent;
+    int unsigned errors_sent;
+    int unsigned glitches_sent;
+    int unsigned frames_min_gap;
+    int unsigned put_failures;
+
+    // Per-line changes of the frame being built, in logical levels
+    longint unsigned line_time[NumLines][$];
+    bit line_level[NumLines][$];
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      this.stim = stim;
+      this.setup = setup;
+      this.glitch_n = glitch_n;
+      horizon = stim.now;
+      for (int l = 0; l < NumLines; l++) begin
+        if (stim.last_time(setup.channel[l]) >= horizon)
+          horizon = stim.last_time(setup.channel[l]) + 1;
+      end
+    endfunction
+
+    function bit invert(int unsigned line);
+      case (line)
+        LineClock: return setup.clock_invert;
+        LineData:  return setup.data_invert;
+        default:   return setup.select_invert;
+      endcase
+    endfunction
+
+    function void line_put(int unsigned line, longint unsigned at_sample, bit value);
+      line_time[line].push_back(at_sample);
+      line_level[line].push_back(value);
+    endfunction
+
+    // A glitch sits at least N samples clear of both edges of its stretch,
+    // so the filter removes it without moving either edge.
+    function void flush_line(int unsigned line, longint unsigned stretch_end);
+      int unsigned n;
+      longint unsigned start;
+      longint unsigned stop;
+      longint unsigned at;
+      int unsigned length;
+      int unsigned ch;
+      bit value;
+      n  = glitch_n[line];
+      ch = setup.channel[line];
+      for (int i = 0; i < line_time[line].size(); i++) begin
+        start = line_time[line][i];
+        value = line_level[line][i];
+        stop  = (i + 1 < line_time[line].size()) ? line_time[line][i+1] : stretch_end;
+        if (!stim.put(ch, start, value ^ invert(line))) put_failures++;
+        if (n < 2 || stop <= start || !chance(setup.glitch_percent)) continue;
+        length = pick(1, n - 1);
+        if (stop - start < longint'(2 * n + length + 2)) continue;
+        at = start + n + longint'(pick(0, int'(stop - start) - 2 * n - length - 1));
+        if (!stim.put(ch, at, !value ^ invert(line))) put_failures++;
+        if (!stim.put(ch, at + length, value ^ invert(line))) put_failures++;
+        glitches_sent++;
+      end
+      line_time[line].delete();
+      line_level[line].delete();
+    endfunction
+
+    virtual function bit idle_level(int unsigned line);
+      return 1'b1;
+    endfunction
+
+    function void set_idle(longint unsigned at_sample);
+      for (int l = 0; l < NumLines; l++) begin
+        void'(stim.put(setup.channel[l], at_sample, idle_level(l) ^ invert(l)));
+      end
+    endfunction
+
+    virtual function void emit_frame();
+    endfunction
+
+    function bit [31:0] draw_value();
+      if (chance(40)) return setup.hot_value & setup.width_mask();
+      return $urandom & setup.width_mask();
+    endfunction
+  endclass
+
+  class lvt_uart_gen extends lvt_bus_gen;
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function bit idle_level(int unsigned line);
+      if (line == LineData) return 1'b1;
+      return stim.last_level(setup.channel[line]) ^ invert(line);
+    endfunction
+
+    virtual function void emit_frame();
+      bit bits[$];
+      bit [31:0] data;
+      bit parity_bit;
+      int unsigned kind;
+      int unsigned extra_bits;
+      real period;
+      longint unsigned start;
+      longint unsigned edge_at;
+      longint unsigned frame_end;
+      int jitter;
+
+      data = draw_value();
+      kind = 0;
+      if (chance(setup.error_percent)) kind = pick(1, 3);
+      if (kind == 3) data = 0;
+
+      case (setup.parity)
+        PARITY_EVEN: parity_bit = ^data;
+        PARITY_ODD: parity_bit = ~^data;
+        PARITY_MARK: parity_bit = 1'b1;
+        default: parity_bit = 1'b0;
+      endcase
+      if (kind == 1) parity_bit = !parity_bit;
+      if (kind == 3) parity_bit = 1'b0;
+
+      bits.push_back(1'b0);
+      for (int unsigned i = 0; i < setup.data_bits; i++) begin
+        bits.push_back(data[i]);
+      end
+      if (setup.parity != PARITY_NONE) bits.push_back(parity_bit);
+      bits.push_back(kind < 2);
+      if (setup.stop2) bits.push_back(kind != 3);
+      extra_bits = (kind == 3) ? pick(0, 3) : 0;
+      for (int unsigned i = 0; i < extra_bits; i++) begin
+        bits.push_back(1'b0);
+      end
+
+      period = setup.bus_period();
+      start  = horizon;
+      line_put(LineData, start, 1'b0);
+      for (int i = 1; i < bits.size(); i++) begin
+        jitter  = (setup.jitter > 0) ? int'(pick(0, 2 * setup.jitter)) - int'(setup.jitter) : 0;
+        edge_at = start + longint'($floor(real'(i) * period + real'(jitter)));
+        if (bits[i] != bits[i-1]) line_put(LineData, edge_at, bits[i]);
+      end
+      frame_end = start + longint'($floor(real'(bits.size()) * period));
+
+      // A frame that ends low needs one high sample before the next start bit
+      horizon   = frame_end;
+      if (!bits[$]) begin
+        line_put(LineData, frame_end, 1'b1);
+        horizon = frame_end + 1;
+      end
+      if (chance(setup.min_gap_percent)) begin
+        frames_min_gap++;
+      end else if (chance(90)) begin
+        horizon = horizon + longint'($floor(period * real'(pick(0, 300)) / 100.0));
+      end else begin
+        horizon = horizon + longint'($floor(period * real'(pick(3, 20))));
+      end
+      flush_line(LineData, horizon);
+      if (kind != 0) errors_sent++;
+      frames_sent++;
+    endfunction
+  endclass
+
+  class lvt_spi_gen extends lvt_bus_gen;
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function bit idle_level(int unsigned line);
+      case (line)
+        LineClock: return setup.cpol;
+        LineSelect: return !setup.cs_high;
+        default: return stim.last_level(setup.channel[line]) ^ invert(line);
+      endcase
+    endfunction
+
+    virtual function void emit_frame();
+      int unsigned half;
+      int unsigned words;
+      int unsigned bits;
+      int unsigned trailing;
+      bit drop;
+      bit fast;
+      bit [31:0] value;
+      bit bit_value;
+      longint unsigned assert_time;
+      longint unsigned slot_start;
+      longint unsigned bits_end;
+      longint unsigned release_time;
+      int unsigned weight;
+
+      fast  = chance(setup.error_percent / 4);
+      half  = fast ? pick(2, 3) : pick(setup.half_min, setup.half_max);
+      words = pick(1, 4);
+      bits  = words * setup.word_bits;
+      drop  = chance(setup.drop_percent);
+      if (drop) bits = bits - pick(1, setup.word_bits - 1);
+
+      assert_time = horizon;
+      line_put(LineSelect, assert_time, setup.cs_high);
+      line_put(LineClock, assert_time, setup.cpol);
+      slot_start = assert_time + half + pick(0, half);
+      value = 0;
+      for (int unsigned i = 0; i < bits; i++) begin
+        if (i % setup.word_bits == 0) value = draw_value();
+        weight = setup.msb_first ? setup.word_bits - 1 - (i % setup.word_bits) : i % setup.word_bits;
+        bit_value = value[weight];
+        if (i == 0) line_put(LineData, assert_time, bit_value);
+        else line_put(LineData, slot_start, bit_value);
+        if (setup.cpha) begin
+          line_put(LineClock, slot_start, !setup.cpol);
+          line_put(LineClock, slot_start + half, setup.cpol);
+        end else begin
+          line_put(LineClock, slot_start + half, !setup.cpol);
+          line_put(LineClock, slot_start + 2 * half, setup.cpol);
+        end
+        slot_start += 2 * half;
+      end
+      bits_end = slot_start;
+      release_time = bits_end + pick(1, half);
+      line_put(LineSelect, release_time, !setup.cs_high);
+
+      // Clocking on after CS release must give no decision
+      trailing   = (drop && chance(50)) ? pick(1, 3) : 0;
+      slot_start = release_time + half;
+      for (int unsigned i = 0; i < trailing; i++) begin
+        line_put(LineClock, slot_start, !setup.cpol);
+        line_put(LineClock, slot_start + half, setup.cpol);
+        slot_start += 2 * half;
+      end
+
+      if (chance(setup.min_gap_percent)) begin
+        horizon = slot_start + 1 + ((glitch_n[LineSelect] > 1) ? glitch_n[LineSelect] : 1);
+      end else begin
+        horizon = slot_start + 1 + pick(half, 12 * half);
+      end
+      flush_line(LineSelect, horizon);
+      flush_line(LineClock, horizon);
+      flush_line(LineData, horizon);
+      if (drop || fast) errors_sent++;
+      frames_sent++;
+    endfunction
+  endclass
+
+  // Toggles on channels that no slot uses
+  class lvt_noise_gen extends lvt_bus_gen;
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function void emit_frame();
+      int unsigned ch;
+      ch = setup.channel[LineData];
+      void'(stim.put(ch, horizon, !stim.last_level(ch)));
+      horizon = horizon + pick(1, 300);
+    endfunction
+  endclass
+
+  // SAMPLE DRIVER
+  class lvt_sample_driver;
+    virtual lvt_tb_if vif;
+    int unsigned spc;
+    int unsigned num_channels;
+    int unsigned bubble_percent;
+    int unsigned bubble_burst;
+    bit late_edge_bubbles;
+    int unsigned bubbles_pending;
+    bit holding;
+    sample_word_t word;
+    longint unsigned bubbles;
+    longint unsigned late_bubbles;
+
+    function new(virtual lvt_tb_if vif, lvt_build_t build);
+      this.vif = vif;
+      spc = build.spc;
+      num_channels = build.num_channels;
+      bubble_burst = 1;
+    endfunction
+
+    function bit needs_word();
+      if (holding) return 0;
+      if (bubbles_pending > 0) return 0;
+      if (chance(bubble_percent)) begin
+        bubbles_pending = pick(1, bubble_burst);
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    function void load(sample_word_t word);
+      this.word = word;
+      holding   = 1;
+    endfunction
+
+    function void drive();
+      if (holding) begin
+        vif.sample = word;
+        vif.sample_valid = 1'b1;
+        return;
+      end
+      for (int unsigned ch = 0; ch < WordChannels; ch++) begin
+        vif.sample[ch] = 16'($urandom);
+      end
+      vif.sample_valid = 1'b0;
+      if (bubbles_pending > 0) begin
+        bubbles_pending--;
+        bubbles++;
+      end
+    endfunction
+
+    function bit late_edge(sample_word_t word);
+      for (int unsigned ch = 0; ch < num_channels; ch++) begin
+        for (int unsigned k = spc - 4; k < spc; k++) begin
+          if (word[ch][k] != word[ch][k-1]) return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Call after the clock edge was sampled
+    function bit accepted();
+      if (!(holding && vif.sample_ready)) return 0;
+      holding = 0;
+      if (late_edge_bubbles && late_edge(word)) begin
+        bubbles_pending = pick(1, 3);
+        late_bubbles++;
+      end
+      return 1;
+    endfunction
+  endclass
+
+  // APB AGENT
+  class lvt_apb_req;
+    bit write;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [3:0] strb;
+    bit done;
+    bit [31:0] rdata;
+    bit slverr;
+    longint unsigned clock;
+  endclass
+
+  class lvt_apb_agent;
+    virtual lvt_tb_if vif;
+    lvt_apb_req queue[$];
+    lvt_apb_req current;
+    int unsigned phase;  // 0 idle, 1 setup, 2 access
+    int unsigned idle_percent;
+
+    function new(virtual lvt_tb_if vif);
+      this.vif = vif;
+      phase = 0;
+    endfunction
+
+    function bit idle();
+      return phase == 0 && queue.size() == 0;
+    endfunction
+
+    function void abort();
+      queue.delete();
+      current = null;
+      phase   = 0;
+    endfunction
+
+    function void drive();
+      case (phase)
+        0: begin
+          if (queue.size() > 0 && !chance(idle_percent)) begin
+            current = queue.pop_front();
+            vif.psel = 1'b1;
+            vif.penable = 1'b0;
+            vif.pwrite = current.write;
+            vif.paddr = current.addr;
+            vif.pwdata = current.write ? current.data : $urandom;
+            vif.pstrb = current.write ? current.strb : 4'b0000;
+            vif.pprot = 3'($urandom);
+            phase = 1;
+          end else begin
+            vif.psel = 1'b0;
+            vif.penable = 1'b0;
+            vif.pwrite = 1'($urandom);
+            vif.paddr = 12'($urandom);
+            vif.pwdata = $urandom;
+            vif.pstrb = 4'($urandom);
+          end
+        end
+        1: begin
+          vif.penable = 1'b1;
+          phase = 2;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function lvt_apb_req sample (longint unsigned clock);
+      lvt_apb_req finished;
+      if (phase != 2 || !vif.pready) return null;
+      current.rdata = vif.prdata;
+      current.slverr = vif.pslverr;
+      current.clock = clock;
+      current.done = 1;
+      finished = current;
+      current = null;
+      phase = 0;
+      return finished;
+    endfunction
+  endclass
+
+  // ACQUISITION MEMORY
+  typedef struct {
+    longint unsigned clock;
+    record_t record;
+  } acq_entry_t;
+
+  class lvt_acq_memory;
+    acq_entry_t entries[$];
+    longint unsigned captured;
+    longint unsigned since_reset;
+    int unsigned depth = 4096;
+
+    function void capture(longint unsigned clock, record_t record);
+      acq_entry_t entry;
+      entry.clock  = clock;
+      entry.record = record;
+      entries.push_back(entry);
+      if (entries.size() > depth) void'(entries.pop_front());
+      captured++;
+      since_reset++;
+    endfunction
+  endclass
+
+  // SCOREBOARD
+  typedef struct {
+    longint unsigned due;
+    longint unsigned decide_clock;
+    lvt_exp_record_t record;
+  } pending_t;
+
+  class lvt_scoreboard;
+    lvt_build_t build;
+    lvt_model model;
+    longint unsigned words;
+    longint unsigned accept_clock[AcceptRing];
+    pending_t pending[$];
+    bit flushed;
+    longint unsigned flush_clock;
+    longint unsigned flush_words;
+
+    int unsigned errors;
+    longint unsigned matched;
+    longint unsigned dropped;
+    longint unsigned dropped_reset;
+    longint unsigned predicted;
+    int latency_min;
+    int latency_max;
+    longint unsigned latency_count[int];
+    longint signed ts_error_max;
+
+    function new(lvt_build_t build);
+      this.build   = build;
+      latency_min  = 1 << 30;
+      latency_max  = -1;
+      ts_error_max = 0;
+      restart();
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (errors <= MessageLimit) $display("ERROR scoreboard: %s", text);
+    endfunction
+
+    function void restart();
+      model = new(build);
+      words = 0;
+      dropped_reset += pending.size();
+      pending.delete();
+      flushed = 0;
+    endfunction
+
+    function string show(lvt_exp_record_t record);
+      return $sformatf(
+          "word %0d ts %0d state %0d source %0d field %0d",
+          record.word_index,
+          record.timestamp,
+          record.state,
+          record.source,
+          record.field
+      );
+    endfunction
+
+    function void collect();
+      lvt_exp_record_t record;
+      pending_t entry;
+      while (model.records.size() > 0) begin
+        record = model.records.pop_front();
+        predicted++;
+        if (record.word_index + 1 >= words || words - record.word_index > AcceptRing / 2) begin
+          error($sformatf("model record out of order: %s after %0d words", show(record), words));
+          continue;
+        end
+        entry.record = record;
+        entry.decide_clock = accept_clock[record.word_index%AcceptRing];
+        entry.due = accept_clock[(record.word_index+1)%AcceptRing] + RecordDelay;
+        if (flushed && record.word_index < flush_words && entry.due > flush_clock) begin
+          dropped++;
+          continue;
+        end
+        pending.push_back(entry);
+      end
+    endfunction
+
+    function void word_accepted(longint unsigned clock, sample_word_t word);
+      accept_clock[words%AcceptRing] = clock;
+      words++;
+      model.push_word(lvt_word_t'(word));
+      collect();
+    endfunction
+
+    function void flush(longint unsigned clock);
+      while (pending.size() > 0 && pending[$].due > clock) begin
+        void'(pending.pop_back());
+        dropped++;
+      end
+      flushed = 1;
+      flush_clock = clock;
+      flush_words = words;
+    endfunction
+
+    function bit commit(longint unsigned clock, lvt_reg_image image, output bit [11:0] err_addr);
+      bit accepted;
+      accepted = model.commit(image.regs, err_addr);
+      if (accepted) flush(clock);
+      collect();
+      return accepted;
+    endfunction
+
+    function void disarm(longint unsigned clock);
+      model.disarm();
+      flush(clock);
+      collect();
+    endfunction
+
+    function void check_clock(longint unsigned clock, bit trigger, record_t record);
+      pending_t entry;
+      int latency;
+      longint signed ts_error;
+      while (pending.size() > 0 && pending[0].due < clock) begin
+        entry = pending.pop_front();
+        error($sformatf("missing record due in clock %0d: %s", entry.due, show(entry.record)));
+      end
+      if (!trigger) return;
+      if (pending.size() == 0 || pending[0].due != clock) begin
+        error($sformatf(
+              "unexpected record in clock %0d: ts %0d state %0d source %0d field %0d%s",
+              clock,
+              record.timestamp,
+              record.state,
+              record.source,
+              record.field,
+              (pending.size() > 0) ? $sformatf(
+                  ", next due %0d: %s", pending[0].due, show(pending[0].record)
+              ) : ""
+              ));
+        return;
+      end
+      entry = pending.pop_front();
+      latency = int'(clock - entry.decide_clock);
+      ts_error = longint'(record.timestamp) - longint'(entry.record.timestamp);
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+      if (latency_count.exists(latency)) latency_count[latency]++;
+      else latency_count[latency] = 1;
+      if ((ts_error < 0 ? -ts_error : ts_error) > (ts_error_max < 0 ? -ts_error_max : ts_error_max)) begin
+        ts_error_max = ts_error;
+      end
+      if (record.timestamp != entry.record.timestamp || record.state != entry.record.state ||
+          record.source != entry.record.source || record.field != entry.record.field) begin
+        error($sformatf(
+              "record in clock %0d: ts %0d state %0d source %0d field %0d, expected %s",
+              clock,
+              record.timestamp,
+              record.state,
+              record.source,
+              record.field,
+              show(
+                  entry.record
+              )
+              ));
+        return;
+      end
+      matched++;
+    endfunction
+
+    function void report();
+      string text;
+      text = "";
+      foreach (latency_count[latency]) begin
+        text = {text, $sformatf(" %0d:%0d", latency, latency_count[latency])};
+      end
+      $display(
+          "scoreboard: %0d predicted, %0d matched, %0d dropped by flush, %0d by reset, %0d errors",
+          predicted, matched, dropped, dropped_reset, errors);
+      if (matched > 0) begin
+        $display("record latency from the deciding word: min %0d, max %0d clocks (histogram%s)",
+                 latency_min, latency_max, text);
+        $display("timestamp error: max %0d samples", ts_error_max);
+      end
+    endfunction
+  endclass
+
+  // ENVIRONMENT
+  class lvt_env;
+    virtual lvt_tb_if vif;
+    lvt_build_t build;
+    lvt_reg_image image;
+    lvt_stimulus stim;
+    lvt_sample_driver driver;
+    lvt_apb_agent apb;
+    lvt_scoreboard scoreboard;
+    lvt_acq_memory acq;
+    lvt_bus_gen gens[$];
+    lvt_config configuration;
+
+    longint unsigned clock;
+    longint unsigned max_clocks;
+    int unsigned errors;
+    bit reset_request;
+    int unsigned reset_clocks;
+    bit in_reset;
+    longint unsigned frames_uart;
+    longint unsigned frames_spi;
+    longint unsigned frame_errors;
+    longint unsigned glitches;
+    longint unsigned commits;
+    longint unsigned disarms;
+    int unsigned longest_periods[$];
+    bit verbose;
+    bit record_seen;
+    record_t held_record;
+
+    function new(virtual lvt_tb_if vif, lvt_build_t build, longint unsigned max_clocks);
+      this.vif = vif;
+      this.build = build;
+      this.max_clocks = max_clocks;
+      image = new(build);
+      stim = new(build);
+      driver = new(vif, build);
+      apb = new(vif);
+      scoreboard = new(build);
+      acq = new();
+      verbose = $test$plusargs("VERBOSE");
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (errors <= MessageLimit) $display("ERROR clock %0d: %s", clock, text);
+    endfunction
+
+    // CLOCK STEP
+    // Inputs are driven at the falling edge and outputs are read 1 ns later,
+    // so every value belongs to the clock that ends at the next rising edge.
+    task tick();
+      lvt_apb_req finished;
+      @(negedge vif.clk_i);
+      clock++;
+      if (clock > max_clocks) begin
+        $display("ERROR watchdog: no end after %0d clocks", max_clocks);
+        errors++;
+        finish("watchdog");
+      end
+      if (driver.needs_word()) begin
+        feed();
+        driver.load(stim.next_word());
+      end
+      driver.drive();
+      apb.drive();
+      #1;
+      check_reset_outputs();
+      if (!in_reset) begin
+        if (vif.sample_valid && driver.accepted()) scoreboard.word_accepted(clock, driver.word);
+        finished = apb.sample(clock);
+        if (finished != null) complete(finished);
+        if (vif.trigger) begin
+          acq.capture(clock, vif.record);
+          held_record = vif.record;
+          record_seen = 1;
+        end else if (record_seen && vif.record != held_record) begin
+          error("record_o changed without trigger_o");
+          held_record = vif.record;
+        end
+        if (verbose && vif.trigger) begin
+          $display("clock %0d: record ts %0d state %0d source %0d field %0d", clock,
+                   vif.record.timestamp, vif.record.state, vif.record.source, vif.record.field);
+        end
+        scoreboard.check_clock(clock, vif.trigger, vif.record);
+      end
+      if (reset_request) begin
+        #2;
+        vif.rst_ni = 1'b0;
+        reset_request = 0;
+        enter_reset();
+      end
+    endtask
+
+    function void enter_reset();
+      in_reset = 1;
+      record_seen = 0;
+      apb.abort();
+      scoreboard.restart();
+      image.reset();
+      acq.since_reset = 0;
+    endfunction
+
+    function void check_reset_outputs();
+      if (in_reset) begin
+        if (vif.pready) begin
+          if (vif.rst_ni) begin
+            in_reset = 0;
+          end else begin
+            error("pready_o high during reset");
+          end
+        end
+        if (vif.trigger) error("trigger_o high during reset");
+        if (vif.irq) error("irq_o high during reset");
+        if (vif.sample_ready && !vif.rst_ni) error("sample_ready_o high during reset");
+        if (vif.sample_ready && vif.rst_ni && !vif.pready)
+          error("sample_ready_o high before pready_o");
+      end
+      if (!in_reset && !vif.pready) error("pready_o low out of reset");
+    endfunction
+
+    // APB COMPLETION
+    function void complete(lvt_apb_req req);
+      bit expect_error;
+      string kind;
+      bit [11:0] err_addr;
+      bit accepted;
+      kind = req.write ? "write" : "read";
+      expect_error = !image.mapped(req.addr);
+      if (req.slverr != expect_error) begin
+        error($sformatf(
+              "pslverr_o %0d for %s 0x%03h, expected %0d", req.slverr, kind, req.addr, expect_error
+              ));
+      end
+      if (!req.write) return;
+      if (!req.slverr) image.write({req.addr[11:2], 2'b00}, req.data, req.strb);
+      if ({req.addr[11:2], 2'b00} != AddrCtrl || !req.strb[0] || req.slverr) return;
+      if (verbose) $display("clock %0d: CTRL write 0x%0h", clock, req.data);
+      if (req.data[1]) begin
+        scoreboard.disarm(clock);
+        disarms++;
+      end else if (req.data[0]) begin
+        accepted = scoreboard.commit(clock, image, err_addr);
+        if (accepted) commits++;
+        if (!accepted) begin
+          error($sformatf("model refused the commit at 0x%03h", err_addr));
+        end
+      end
+    endfunction
+
+    // STIMULUS FEED
+    function void feed();
+      foreach (gens[i]) begin
+        while (gens[i].frames_left > 0 && gens[i].horizon < stim.now + 2 * build.spc) begin
+          gens[i].emit_frame();
+          gens[i].frames_left--;
+          count_frame(gens[i]);
+        end
+      end
+    endfunction
+
+    function void count_frame(lvt_bus_gen gen);
+      if (gen.setup.proto == PROTO_UART) frames_uart++;
+      if (gen.setup.proto == PROTO_SPI) frames_spi++;
+    endfunction
+
+    // HIGH-LEVEL STEPS
+    task run_clocks(int unsigned count);
+      repeat (count) tick();
+    endtask
+
+    task run_words(int unsigned count);
+      longint unsigned target;
+      target = scoreboard.words + count;
+      while (scoreboard.words < target) tick();
+    endtask
+
+    task wait_apb();
+      while (!apb.idle()) tick();
+    endtask
+
+    function lvt_apb_req post(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+      lvt_apb_req req;
+      req = new();
+      req.write = write;
+      req.addr = addr;
+      req.data = data;
+      req.strb = strb;
+      apb.queue.push_back(req);
+      return req;
+    endfunction
+
+    task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+      lvt_apb_req req;
+      req = post(1, addr, data, strb);
+      while (!req.done) tick();
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      lvt_apb_req req;
+      req = post(0, addr, 0, 0);
+      while (!req.done) tick();
+      data = req.rdata;
+    endtask
+
+    task read_check(bit [11:0] addr, bit [31:0] expected, string what);
+      bit [31:0] data;
+      read(addr, data);
+      if (data != expected)
+        error($sformatf("%s: read 0x%08h at 0x%03h, expected 0x%08h", what, data, addr, expected));
+    endtask
+
+    task arm();
+      write(AddrCtrl, CtrlArm);
+    endtask
+
+    task disarm();
+      write(AddrCtrl, CtrlDisarm);
+    endtask
+
+    // Writes every register that differs from the shadow image, some of them
+    // as two writes with split strobes
+    task write_map(bit [31:0] target[int unsigned], bit all);
+      bit [3:0] strb;
+      foreach (target[addr]) begin
+        if (!all && image.regs.exists(addr) && image.regs[addr] == target[addr]) continue;
+        if (chance(15)) begin
+          strb = 4'($urandom);
+          void'(post(1, 12'(addr), target[addr], strb));
+          void'(post(1, 12'(addr), target[addr], ~strb));
+        end else begin
+          void'(post(1, 12'(addr), target[addr], 4'hF));
+        end
+      end
+      wait_apb();
+    endtask
+
+    task write_config(lvt_config configuration, bit tree_only);
+      bit [31:0] target[int unsigned];
+      if (verbose) $display("clock %0d: configuration %s", clock, configuration.describe());
+      if (tree_only) configuration.put_tree(target);
+      else configuration.put_all(target);
+      write_map(target, chance(10));
+    endtask
+
+    task read_back();
+      bit [31:0] data;
+      foreach (image.regs[addr]) begin
+        read(12'(addr), data);
+        if (data != image.regs[addr]) begin
+          error($sformatf(
+                "shadow read 0x%08h at 0x%03h, expected 0x%08h", data, addr, image.regs[addr]));
+        end
+      end
+    endtask
+
+    // RESET
+    task reset_dut(int unsigned clocks);
+      @(negedge vif.clk_i);
+      vif.rst_ni = 1'b0;
+      enter_reset();
+      run_clocks(clocks);
+      vif.rst_ni = 1'b1;
+      wait_out_of_reset();
+      check_sample_ready();
+    endtask
+
+    task wait_out_of_reset();
+      int unsigned count;
+      count = 0;
+      while (in_reset) begin
+        tick();
+        count++;
+        if (count > 8) begin
+          error("pready_o did not rise within 8 clocks of reset release");
+          in_reset = 0;
+        end
+      end
+    endtask
+
+    task check_sample_ready();
+      if (!vif.sample_ready) begin
+        tick();
+        if (!vif.sample_ready) error("sample_ready_o not high in the clock after pready_o rose");
+      end
+    endtask
+
+    // TRAFFIC
+    function void stop_traffic();
+      foreach (gens[i]) begin
+        gens[i].frames_left = 0;
+      end
+    endfunction
+
+    task drain();
+      stop_traffic();
+      while (stim.busy()) tick();
+      gens.delete();
+      run_words(3);
+      run_clocks(RecordDelay + 8);
+    endtask
+
+    // Lines settle to the idle levels of the next configuration well before
+    // the commit, so no edge or filter look-ahead straddles it.
+    task settle(lvt_config configuration);
+      longint unsigned at_sample;
+      bit level;
+      int unsigned glitch_n[NumLines];
+      lvt_bus_gen gen;
+      drain();
+      at_sample = stim.settled() + 1;
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        if (!configuration.slot_active(s)) continue;
+        for (int l = 0; l < NumLines; l++) begin
+          glitch_n[l] = configuration.glitch[configuration.slots[s].channel[l]];
+        end
+        if (configuration.slots[s].proto == PROTO_SPI) begin
+          lvt_spi_gen spi;
+          spi = new(stim, configuration.slots[s], glitch_n);
+          gen = spi;
+        end else begin
+          lvt_uart_gen uart;
+          uart = new(stim, configuration.slots[s], glitch_n);
+          gen  = uart;
+        end
+        for (int l = 0; l < NumLines; l++) begin
+          if (!configuration.line_used[s][l]) continue;
+          level = gen.idle_level(l) ^ gen.invert(l);
+          void'(stim.put(configuration.slots[s].channel[l], at_sample, level));
+        end
+      end
+      while (stim.busy()) tick();
+      run_words(3);
+    endtask
+
+    function void start_traffic(lvt_config configuration, int unsigned frames, bit noise);
+      int unsigned   glitch_n[NumLines];
+      lvt_slot_setup quiet;
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        if (!configuration.slot_active(s) || !configuration.slots[s].traffic()) continue;
+        for (int l = 0; l < NumLines; l++) begin
+          glitch_n[l] = configuration.glitch[configuration.slots[s].channel[l]];
+        end
+        if (configuration.slots[s].proto == PROTO_SPI) begin
+          lvt_spi_gen spi;
+          spi = new(stim, configuration.slots[s], glitch_n);
+          spi.frames_left = frames;
+          gens.push_back(spi);
+        end else begin
+          lvt_uart_gen uart;
+          uart = new(stim, configuration.slots[s], glitch_n);
+          uart.frames_left = frames;
+          gens.push_back(uart);
+          note_period(configuration.slots[s].period_int);
+        end
+      end
+      if (!noise) return;
+      for (int unsigned ch = 0; ch < build.num_channels; ch++) begin
+        if (configuration.channel_used[ch] || chance(50)) continue;
+        quiet = new();
+        quiet.proto = PROTO_OFF;
+        quiet.channel[LineData] = ch;
+        begin
+          lvt_noise_gen toggles;
+          toggles = new(stim, quiet, glitch_n);
+          toggles.frames_left = 1 << 30;
+          gens.push_back(toggles);
+        end
+      end
+    endfunction
+
+    function bit traffic_done();
+      foreach (gens[i]) begin
+        if (gens[i].setup.proto != PROTO_OFF && gens[i].frames_left > 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    task run_traffic();
+      while (!traffic_done()) tick();
+      foreach (gens[i]) begin
+        glitches += gens[i].glitches_sent;
+        frame_errors += gens[i].errors_sent;
+        if (gens[i].put_failures > 0)
+          error($sformatf("generator scheduled %0d changes out of order", gens[i].put_failures));
+      end
+    endtask
+
+    function void note_period(int unsigned period);
+      longest_periods.push_back(period);
+      longest_periods.rsort();
+      while (longest_periods.size() > 4) void'(longest_periods.pop_back());
+    endfunction
+
+    function void apply_knobs(lvt_config configuration);
+      driver.bubble_percent = configuration.bubble_percent;
+      driver.bubble_burst   = configuration.bubble_burst;
+    endfunction
+
+    // One configuration from a quiet bus: settle, write, arm, run, drain
+    task run_config(lvt_config configuration, int unsigned frames, bit check_shadows);
+      settle(configuration);
+      write_config(configuration, 0);
+      if (check_shadows) read_back();
+      arm();
+      run_words(2);
+      apply_knobs(configuration);
+      start_traffic(configuration, frames, 1);
+      run_traffic();
+    endtask
+
+    // FINAL CHECKS
+    task final_checks();
+      bit [31:0] data;
+      drain();
+      driver.bubble_percent = 0;
+      run_clocks(4);
+      read(AddrTrigCount, data);
+      if (data != 32'(acq.since_reset))
+        error($sformatf("TRIG_COUNT %0d, %0d records seen", data, acq.since_reset));
+      read(AddrError, data);
+      if (data[1] != scoreboard.model.overrun_seen())
+        error($sformatf("ERROR.OVERRUN %0d, model %0d", data[1], scoreboard.model.overrun_seen()));
+      read(AddrStatus, data);
+      if (data[1:0] != scoreboard.model.arm_state()) begin
+        error($sformatf("STATUS arm state %0d, model %0d", data[1:0], scoreboard.model.arm_state()
+              ));
+      end
+    endtask
+
+    function void report();
+      string text;
+      text = "";
+      foreach (longest_periods[i]) begin
+        text = {text, $sformatf(" %0d", longest_periods[i])};
+      end
+      $display(
+          "stimulus: %0d UART frames, %0d SPI frames, %0d with errors, %0d glitches, %0d bubbles (%0d after late edges)",
+          frames_uart, frames_spi, frame_errors, glitches, driver.bubbles, driver.late_bubbles);
+      $display("longest UART periods (samples per bit):%s", text);
+      $display("control: %0d commits, %0d disarms, %0d records captured, %0d clocks", commits,
+               disarms, acq.captured, clock);
+      scoreboard.report();
+    endfunction
+
+    function void finish(string name);
+      int unsigned total;
+      report();
+      test_ended = 1;
+      total = errors + scoreboard.errors;
+      if (total == 0) begin
+        $display("PASS %s", name);
+        $finish;
+      end else begin
+        $display("FAIL %s (%0d errors)", name, total);
+        $fatal(1, "test failed");
+      end
+    endfunction
+  endclass
+endpackage

@@ -1,0 +1,405 @@
+package lvt_tests_pkg;
+  import lvt_pkg::*;
+  import lvt_model_pkg::*;
+  import lvt_tb_pkg::*;
+
+  class lvt_tests;
+    lvt_env env;
+    lvt_build_t build;
+    int unsigned seed;
+
+    function new(virtual lvt_tb_if vif, lvt_build_t build, longint unsigned max_clocks,
+                 int unsigned seed);
+      this.build = build;
+      this.seed = seed;
+      env = new(vif, build, max_clocks);
+    endfunction
+
+    function int unsigned plusarg(string key, int unsigned fallback);
+      int unsigned value;
+      if ($value$plusargs({key, "=%d"}, value)) return value;
+      return fallback;
+    endfunction
+
+    function lvt_config new_config(proto_e focus, bit long_period, int unsigned long_log2 = 24);
+      lvt_config configuration;
+      configuration = new(build);
+      configuration.srandom($urandom);
+      for (int s = 0; s < MaxSlots; s++) begin
+        configuration.slots[s].srandom($urandom);
+      end
+      if (!configuration.draw(focus, long_period, long_log2))
+        $fatal(1, "configuration draw failed");
+      return configuration;
+    endfunction
+
+    function proto_e alternate(int unsigned index);
+      return (index % 2 == 0) ? PROTO_UART : PROTO_SPI;
+    endfunction
+
+    function longint unsigned frames_of(proto_e proto);
+      return (proto == PROTO_SPI) ? env.frames_spi : env.frames_uart;
+    endfunction
+
+    // TREE HELPERS
+    // Comparator 3 of slot 0 matches every instance of the data field, at
+    // the first bit with an empty mask, or at one chosen bit.
+    function void frequent_trigger(lvt_config configuration, int unsigned holdoff);
+      cmp_cfg_t entry;
+      branch_cfg_t trigger;
+      entry = '0;
+      entry.enable = 1;
+      entry.kind = CMP_MASK_EQ;
+      entry.field = (configuration.slots[0].proto == PROTO_SPI) ? SPI_WORD : UART_DATA;
+      entry.occ_any = 1;
+      entry.a = $urandom;
+      entry.b = chance(50) ? 32'h0 : (32'h1 << pick(0, configuration.slots[0].width() - 1));
+      configuration.cmp[0][3] = entry;
+      configuration.cond[0].enable = 1;
+      configuration.cond[0].slot_mask[0] = 1;
+      configuration.cond[0].cmp_mask[0][3] = 1;
+      configuration.cond[0].slot_and[0] = 0;
+      configuration.cond[0].top_and = 0;
+      for (int unsigned st = 0; st < build.num_states; st++) begin
+        for (int unsigned b = 0; b < NumBranches; b++) begin
+          configuration.branch[st][b] = configuration.idle_branch();
+        end
+      end
+      trigger = configuration.idle_branch();
+      trigger.enable = 1;
+      trigger.index = 0;
+      trigger.action = ACT_TRIGGER;
+      configuration.branch[0][0] = trigger;
+      configuration.num_states_used = 1;
+      configuration.single_shot = 0;
+      configuration.holdoff_length_lo = holdoff;
+      configuration.holdoff_length_hi = 0;
+    endfunction
+
+    // RANDOM RUNS
+    task random_run(proto_e focus);
+      int unsigned target;
+      int unsigned long_configs;
+      int unsigned long_done;
+      int unsigned index;
+      int unsigned frames;
+      bit long_period;
+      lvt_config configuration;
+      target = plusarg("FRAMES", 1000);
+      long_configs = plusarg("LONG", 0);
+      long_done = 0;
+      index = 0;
+      while (frames_of(
+          focus
+      ) < target || long_done < long_configs) begin
+        long_period   = long_done < long_configs && (index % 4 == 1 || frames_of(focus) >= target);
+        configuration = new_config(focus, long_period, plusarg("LONG_LOG2", 24));
+        if (long_period && long_done == 0 && $test$plusargs("LONG_EXACT")) begin
+          configuration.slots[0].period_int  = PeriodTop;
+          configuration.slots[0].period_frac = 0;
+          configuration.slots[0].sample_int  = PeriodTop / 2;
+        end
+        configuration.finish();
+        frames = configuration.frames;
+        if (frames_of(focus) + frames > target) frames = target - int'(frames_of(focus));
+        if (frames == 0) frames = 1;
+        if (long_period) begin
+          frames = 1;
+          configuration.bubble_percent = 0;
+          long_done++;
+          $display("long configuration: %0d.%0d samples per bit",
+                   configuration.slots[0].period_int, configuration.slots[0].period_frac);
+        end
+        env.run_config(configuration, frames, chance(10));
+        index++;
+      end
+    endtask
+
+    // SPI CHIP SELECT DROPPED MID-WORD
+    task spi_cs_drop();
+      lvt_config   configuration;
+      int unsigned last_bit;
+      repeat (plusarg(
+          "CONFIGS", 6
+      )) begin
+        configuration = new_config(PROTO_SPI, 0);
+        configuration.slots[0].drop_percent = 50;
+        configuration.finish();
+        frequent_trigger(configuration, build.spc);
+        last_bit = configuration.slots[0].msb_first ? 0 : configuration.slots[0].word_bits - 1;
+        configuration.cmp[0][0] = '0;
+        configuration.cmp[0][0].enable = 1;
+        configuration.cmp[0][0].kind = CMP_MASK_EQ;
+        configuration.cmp[0][0].field = SPI_CS_ABORT;
+        configuration.cmp[0][0].occ_any = 1;
+        configuration.cmp[0][0].a = 1;
+        configuration.cmp[0][0].b = 1;
+        configuration.cmp[0][1] = '0;
+        configuration.cmp[0][1].enable = 1;
+        configuration.cmp[0][1].kind = CMP_MASK_EQ;
+        configuration.cmp[0][1].field = SPI_WORD;
+        configuration.cmp[0][1].occ_any = 1;
+        configuration.cmp[0][1].a = $urandom;
+        configuration.cmp[0][1].b = 32'h1 << last_bit;
+        configuration.cmp[0][2] = '0;
+        configuration.cmp[0][2].enable = 1;
+        configuration.cmp[0][2].kind = CMP_IN_RANGE;
+        configuration.cmp[0][2].field = SPI_WORD;
+        configuration.cmp[0][2].occ_any = chance(50);
+        configuration.cmp[0][2].a = 0;
+        configuration.cmp[0][2].b = 32'hFFFF_FFFF;
+        configuration.cond[0].cmp_mask[0] = 4'b0111 | (chance(30) ? 4'b1000 : 4'b0000);
+        env.run_config(configuration, plusarg("FRAMES", 100), 0);
+      end
+    endtask
+
+    // BIT EDGE AT THE 15/0 WORD BOUNDARY
+    // The bus runs at exactly 8 samples per bit. With the NCO at 8 + 61/256
+    // (3% slow) a late stop-bit sample and the hard sync on the next start
+    // edge put three decisions into one word.
+    task uart_boundary(bit three);
+      lvt_config configuration;
+      repeat (plusarg(
+          "CONFIGS", 6
+      )) begin
+        configuration = new_config(PROTO_UART, 0);
+        configuration.slots[0].period_int = 8;
+        configuration.slots[0].period_frac = three ? 61 : 0;
+        configuration.slots[0].sample_int = three ? 4 : pick(2, 6);
+        configuration.slots[0].sample_frac = three ? 31 : pick(0, 255);
+        configuration.slots[0].sjw = pick(0, 2);
+        configuration.slots[0].data_bits = 8;
+        configuration.slots[0].parity = PARITY_NONE;
+        configuration.slots[0].stop2 = 0;
+        configuration.slots[0].jitter = 0;
+        configuration.slots[0].bus_period_fixed = 8.0;
+        configuration.slots[0].error_percent = three ? 0 : 5;
+        configuration.slots[0].min_gap_percent = three ? 100 : 40;
+        configuration.finish();
+        frequent_trigger(configuration, build.spc);
+        env.run_config(configuration, plusarg("FRAMES", 150), 0);
+      end
+    endtask
+
+    // BUBBLES AFTER LATE EDGES
+    task late_bubble();
+      lvt_config configuration;
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 4); index++) begin
+        configuration = new_config(alternate(index), 0);
+        configuration.finish();
+        frequent_trigger(configuration, chance(50) ? build.spc : pick(build.spc, 200));
+        configuration.bubble_percent = 0;
+        env.driver.late_edge_bubbles = 1;
+        env.run_config(configuration, plusarg("FRAMES", 100), 0);
+      end
+    endtask
+
+    // COMMIT WHILE ARMED
+    // Only the tree, sequencer and holdoff change, so the line history
+    // stays valid across the commit.
+    task commit_armed();
+      lvt_config configuration;
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 3); index++) begin
+        configuration = new_config(alternate(index), 0);
+        configuration.finish();
+        if (chance(50)) frequent_trigger(configuration, build.spc);
+        env.settle(configuration);
+        env.write_config(configuration, 0);
+        env.arm();
+        env.apply_knobs(configuration);
+        env.start_traffic(configuration, plusarg("FRAMES", 100), 1);
+        while (!env.traffic_done()) begin
+          env.run_clocks(pick(20, 1500));
+          configuration.draw_tree();
+          if (chance(50)) frequent_trigger(configuration, pick(build.spc, 300));
+          configuration.single_shot = chance(20);
+          env.write_config(configuration, 1);
+          env.arm();
+        end
+        env.run_traffic();
+      end
+    endtask
+
+    // ARM FROM DISARMED AND FROM DONE WITH TRAFFIC IN FLIGHT
+    task arm_in_flight();
+      lvt_config configuration;
+      longint unsigned seen;
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 3); index++) begin
+        configuration = new_config(alternate(index), 0);
+        configuration.finish();
+        frequent_trigger(configuration, build.spc);
+        configuration.single_shot = 1;
+        env.settle(configuration);
+        env.disarm();
+        env.write_config(configuration, 0);
+        env.apply_knobs(configuration);
+        env.start_traffic(configuration, plusarg("FRAMES", 100), 1);
+        env.run_clocks(pick(10, 400));
+        while (!env.traffic_done()) begin
+          env.arm();
+          seen = env.acq.captured;
+          while (env.acq.captured == seen && !env.traffic_done()) env.tick();
+          env.run_clocks(pick(0, 40));
+          if (chance(20)) begin
+            env.disarm();
+            env.run_clocks(pick(0, 200));
+          end
+        end
+        env.run_traffic();
+      end
+    endtask
+
+    // DISARM AND ARM TWO CLOCKS APART
+    task disarm_arm();
+      lvt_config configuration;
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 3); index++) begin
+        configuration = new_config(alternate(index), 0);
+        configuration.finish();
+        frequent_trigger(configuration, build.spc);
+        configuration.single_shot = 0;
+        env.settle(configuration);
+        env.write_config(configuration, 0);
+        env.arm();
+        env.apply_knobs(configuration);
+        env.apb.idle_percent = 0;
+        env.start_traffic(configuration, plusarg("FRAMES", 100), 1);
+        while (!env.traffic_done()) begin
+          env.run_clocks(pick(5, 600));
+          if (chance(70)) begin
+            void'(env.post(1, AddrCtrl, CtrlDisarm, 4'hF));
+            void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
+          end else begin
+            void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
+            void'(env.post(1, AddrCtrl, CtrlDisarm, 4'hF));
+            void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
+          end
+          env.wait_apb();
+        end
+        env.run_traffic();
+      end
+    endtask
+
+    // RESET IN MID-TRAFFIC
+    task reset_traffic();
+      lvt_config configuration;
+      bit [31:0] data;
+      bit [31:0] build0;
+      bit [31:0] build1;
+      lvt_apb_req first;
+      build0 = {8'(build.num_states), 8'(build.num_slots), 8'(build.spc), 8'(build.num_channels)};
+      build1 = {
+        8'(build.decision_lanes),
+        8'(build.num_conditions),
+        8'(build.num_timers),
+        8'(build.num_counters)
+      };
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 4); index++) begin
+        configuration = new_config(alternate(index), 0);
+        configuration.finish();
+        frequent_trigger(configuration, pick(build.spc, 100));
+        env.settle(configuration);
+        env.write_config(configuration, 0);
+        env.arm();
+        env.apply_knobs(configuration);
+        env.start_traffic(configuration, 1 << 20, 1);
+        env.run_clocks(pick(200, 3000));
+
+        // Reset asserted between clock edges, released at a falling edge
+        env.reset_request = 1;
+        env.tick();
+        env.run_clocks(pick(1, 6));
+        env.vif.rst_ni = 1'b1;
+        env.wait_out_of_reset();
+        first = env.post(0, AddrId, 0, 0);
+        env.check_sample_ready();
+        while (!first.done) env.tick();
+        if (first.rdata != IdValue)
+          env.error($sformatf("first read after reset 0x%08h", first.rdata));
+        env.read_check(AddrBuild0, build0, "BUILD0");
+        env.read_check(AddrBuild1, build1, "BUILD1");
+        env.read_check(AddrStatus, 32'h0, "STATUS after reset");
+        env.read_check(slot_addr(0, SlotPeriod), 32'd8, "SLOT_PERIOD reset value");
+        env.write(AddrIrqEnable, 32'h5);
+        env.read_check(AddrIrqEnable, 32'h5, "IRQ_ENABLE");
+        env.write(AddrIrqEnable, 32'h0);
+        env.read(12'hFFC, data);
+        env.write(12'h0FC, 32'hFFFF_FFFF);
+        env.read(slot_addr(build.num_slots, SlotProto), data);
+        env.read(glitch_addr(build.num_channels), data);
+        env.write(AddrId, 32'h0);
+        env.read_check(AddrId, IdValue, "ID after a write");
+        env.drain();
+        configuration.finish();
+        env.run_config(configuration, 40, 0);
+      end
+    endtask
+
+    // HOLDOFF AT ITS MINIMUM
+    task holdoff_min();
+      lvt_config configuration;
+      bit [31:0] low;
+      bit [31:0] high;
+      longint unsigned expected;
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 3); index++) begin
+        configuration = new_config(alternate(index), 0);
+        if (configuration.slots[0].proto == PROTO_UART) begin
+          configuration.slots[0].period_int = pick(8, 12);
+          configuration.slots[0].sample_int = configuration.slots[0].period_int / 2;
+          configuration.slots[0].sjw = pick(0, 2);
+          configuration.slots[0].min_gap_percent = 80;
+        end else begin
+          configuration.slots[0].half_min = 4;
+          configuration.slots[0].half_max = 6;
+          configuration.slots[0].word_bits = pick(4, 8);
+          configuration.slots[0].min_gap_percent = 80;
+        end
+        configuration.finish();
+        frequent_trigger(configuration, build.spc);
+        configuration.single_shot = 0;
+        env.run_config(configuration, plusarg("FRAMES", 150), 0);
+        env.drain();
+        env.read(AddrRearmTsLo, low);
+        env.read(AddrRearmTsHi, high);
+        expected = env.scoreboard.model.last_rearm_ts();
+        if (high[31] != (env.scoreboard.model.rearm_count() > 0) ||
+            (high[31] && {high[15:0], low} != expected[47:0])) begin
+          env.error($sformatf(
+                    "REARM_TS valid %0d ts %0d, model count %0d ts %0d",
+                    high[31],
+                    {
+                      high[15:0], low
+                    },
+                    env.scoreboard.model.rearm_count(),
+                    expected
+                    ));
+        end
+        $display("holdoff %0d samples: %0d re-arms predicted", build.spc,
+                 env.scoreboard.model.rearm_count());
+      end
+    endtask
+
+    // DISPATCH
+    task run(string name);
+      env.reset_dut(4);
+      case (name)
+        "uart_random": random_run(PROTO_UART);
+        "spi_random": random_run(PROTO_SPI);
+        "spi_cs_drop": spi_cs_drop();
+        "uart_boundary_two": uart_boundary(0);
+        "uart_boundary_three": uart_boundary(1);
+        "late_bubble": late_bubble();
+        "commit_armed": commit_armed();
+        "arm_in_flight": arm_in_flight();
+        "disarm_arm": disarm_arm();
+        "reset_traffic": reset_traffic();
+        "holdoff_min": holdoff_min();
+        default: begin
+          $display("FAIL %s (unknown test)", name);
+          $fatal(1, "unknown test");
+        end
+      endcase
+      env.final_checks();
+      env.finish(name);
+    endtask
+  endclass
+endpackage
