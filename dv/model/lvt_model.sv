@@ -22,6 +22,10 @@ class lvt_model;
   int unsigned epoch;
   int unsigned slot_epoch;  // epoch the slots last restarted in
 
+  // refused commits
+  bit commit_refused;  // sticky ERROR.COMMIT_REFUSED
+  bit [11:0] error_addr;  // kept until the next refused commit
+
   function new(lvt_build_t build);
     bit [31:0] no_regs[int unsigned];
     void'(build_check(build));
@@ -38,6 +42,8 @@ class lvt_model;
     words_pushed = 0;
     epoch = 0;
     slot_epoch = 0;
+    commit_refused = 0;
+    error_addr = '0;
   endfunction
 
   static function bit build_check(lvt_build_t build);
@@ -63,6 +69,8 @@ class lvt_model;
     candidate = new(build);
     if (!candidate.load(regs)) begin
       err_addr = candidate.fail_addr;
+      commit_refused = 1;
+      error_addr = candidate.fail_addr;
       return 0;
     end
     err_addr = '0;
@@ -75,6 +83,27 @@ class lvt_model;
 
   function void disarm();
     sequencer.disarm();
+  endfunction
+
+  // CTRL acts only on a write whose strobe covers byte 0. ARM together with
+  // DISARM is a DISARM alone, so it neither checks nor copies the shadows.
+  function lvt_ctrl_result_e write_ctrl(bit [31:0] data, bit [3:0] strobe,
+                                        bit [31:0] regs[int unsigned], output bit [11:0] err_addr);
+    err_addr = '0;
+    if (!strobe[0]) return CTRL_NONE;
+    if (data[1]) begin
+      disarm();
+      return CTRL_DISARM;
+    end
+    if (!data[0]) return CTRL_NONE;
+    if (commit(regs, err_addr)) return CTRL_COMMIT;
+    return CTRL_REFUSED;
+  endfunction
+
+  // W1C of ERROR.COMMIT_REFUSED and ERROR.OVERRUN
+  function void clear_errors(bit [1:0] mask);
+    if (mask[0]) commit_refused = 0;
+    if (mask[1]) sequencer.overrun = 0;
   endfunction
 
   // SAMPLE WORDS
@@ -172,12 +201,22 @@ class lvt_model;
     return sequencer.arm;
   endfunction
 
+  // STATUS[6:4] reads 0 outside ARMED, whatever state triggered
   function bit [2:0] seq_state();
+    if (sequencer.arm != ARM_ARMED) return '0;
     return StateW'(sequencer.state);
   endfunction
 
   function bit overrun_seen();
     return sequencer.overrun;
+  endfunction
+
+  function bit commit_refused_seen();
+    return commit_refused;
+  endfunction
+
+  function bit [11:0] last_error_addr();
+    return error_addr;
   endfunction
 
   function longint unsigned rearm_count();

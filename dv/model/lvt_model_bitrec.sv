@@ -120,6 +120,15 @@ class lvt_model_bitrec;
         resynced = 1;
       end
 
+      // A start bit decided high is a false start. It emits nothing and
+      // leaves the floor history alone, so the next start decision is only
+      // held off by the last decision actually emitted.
+      if (sample == next_decision && bit_index == 0 && now) begin
+        hunting = 1;
+        hunt_after = sample;
+        continue;
+      end
+
       // decision
       if (sample == next_decision) begin
         decision.sample = sample;
@@ -131,9 +140,8 @@ class lvt_model_bitrec;
         bit_start = next_start;
         bit_index++;
 
-        // A start bit decided high is a false start. It still counts for the
-        // floor, and hunting resumes with falling edges after it.
-        if ((bit_index == 1 && now) || bit_index == frame_bits) begin
+        // hunting resumes with falling edges after the last stop bit
+        if (bit_index == frame_bits) begin
           hunting = 1;
           hunt_after = sample;
         end else begin

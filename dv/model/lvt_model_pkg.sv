@@ -58,6 +58,14 @@ package lvt_model_pkg;
     int unsigned field[MaxConditions];
   } lvt_model_fire_t;
 
+  // OUTCOME OF A CTRL WRITE
+  typedef enum int unsigned {
+    CTRL_NONE,
+    CTRL_DISARM,
+    CTRL_COMMIT,
+    CTRL_REFUSED
+  } lvt_ctrl_result_e;
+
   `include "lvt_model_cfg.sv"
   `include "lvt_model_front.sv"
   `include "lvt_model_bitrec.sv"

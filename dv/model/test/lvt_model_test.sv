@@ -1024,6 +1024,149 @@ module lvt_model_test;
     check("refused: still armed", model.arm_state() == ARM_ARMED);
   endtask
 
+  // FALSE START AND FLOOR
+  // T = 8, SP = 1, SJW 0. A one-sample low pulse at 100 hard-syncs and is
+  // sampled high at 101, a false start. The real start edge at 100 + gap is
+  // decided at 101 + gap, which is gap samples after the false start and
+  // needs no floor. The start bit is high again from 102 + gap, so a start
+  // decision moved to 107 would be a second false start and lose the frame.
+  // Data bit j is decided at 109 + gap + 8 j, and bit 7 of 0x41 carries the
+  // record at 165 + gap.
+  task automatic false_start(int unsigned gap);
+    string name = $sformatf("false start gap %0d", gap);
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    int unsigned edge_sample = 100 + gap;
+    bit [7:0] data = 'h41;
+
+    regs.delete();
+    regs[RegSlotProto] = PROTO_UART;
+    regs[RegSlotPeriod] = 8;
+    regs[RegSlotSample] = 1;
+    regs[RegSlotSjw] = 0;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = data;
+    regs[RegCmpB] = 'hFF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    model.log_fields(1);
+
+    clear_wave('1);
+    set_level(0, 100, 1, 0);
+    set_level(0, edge_sample, 2, 0);
+    for (int j = 0; j < 8; j++) set_level(0, edge_sample + 8 + 8 * j, 8, data[j]);
+    push_words(model, 0, 20, 16);
+
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, 165 + gap, 0, 0, UART_DATA, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: one field (got %0d)", name, entries.size()), entries.size() == 1);
+    check_entry(name, entries, 0, UART_DATA, 0, data, 109 + gap, 165 + gap);
+  endtask
+
+  // STATUS STATE OUTSIDE ARMED
+  // The two_states streams: 0x41 at 260 advances to state 1 at 396, and 0x42
+  // at 420 triggers in state 1 at 556 (word 34). STATUS[6:4] reads 1 while
+  // armed in state 1 and 0 in HOLDOFF or DONE. The default holdoff of 16
+  // re-arms into state 0 at 572 (word 35).
+  task automatic status_state(bit single_shot);
+    string name = single_shot ? "status in done" : "status in holdoff";
+    lvt_model model = new(large_build);
+    uart_setup();
+    regs[RegMode] = single_shot;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA] = 'h41;
+    regs[RegCmpB] = 'hFF;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+    regs[RegCmpA+'h10] = 'h42;
+    regs[RegCmpB+'h10] = 'hFF;
+    condition(0, 0, 'b01);
+    condition(1, 0, 'b10);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_ADVANCE, 1);
+    regs[RegBranch+'h10] = branch(BR_COND, 1, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    clear_wave('1);
+    uart_frame(0, 100, 'h42);
+    uart_frame(0, 260, 'h41);
+    uart_frame(0, 420, 'h42);
+
+    // words 0 to 33 processed
+    push_words(model, 0, 35, 16);
+    check($sformatf("%s: armed before the trigger", name), model.arm_state() == ARM_ARMED);
+    check($sformatf("%s: state 1 while armed (got %0d)", name, model.seq_state()),
+          model.seq_state() == 1);
+
+    // word 34 processed
+    push_words(model, 35, 1, 16);
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, 556, 1, 0, UART_DATA, 16);
+    check($sformatf("%s: arm state (got %0d)", name, model.arm_state()),
+          model.arm_state() == (single_shot ? ARM_DONE : ARM_HOLDOFF));
+    check($sformatf("%s: state reads 0 (got %0d)", name, model.seq_state()),
+          model.seq_state() == 0);
+
+    // word 35 processed
+    push_words(model, 36, 4, 16);
+    if (single_shot) begin
+      check($sformatf("%s: still done", name), model.arm_state() == ARM_DONE);
+    end else begin
+      check($sformatf("%s: re-armed at 572 (got %0d)", name, model.last_rearm_ts()),
+            model.arm_state() == ARM_ARMED && model.last_rearm_ts() == 572);
+    end
+    check($sformatf("%s: state 0 after (got %0d)", name, model.seq_state()),
+          model.seq_state() == 0);
+    model.disarm();
+    check($sformatf("%s: state 0 when disarmed", name), model.seq_state() == 0);
+  endtask
+
+  // CTRL AND ERROR_ADDR
+  // ERROR_ADDR keeps the last refused address across a good commit. ARM with
+  // DISARM is a DISARM, even over illegal shadows. Without pstrb_i[0] the
+  // write does nothing.
+  task automatic ctrl_write();
+    lvt_model model = new(large_build);
+    bit [11:0] err_addr;
+    lvt_ctrl_result_e result;
+    bit [31:0] good[int unsigned];
+    bit [31:0] bad[int unsigned];
+
+    bad[RegGlitch+4*3] = 17;
+    result = model.write_ctrl(32'h1, 4'b0001, bad, err_addr);
+    check($sformatf("ctrl: ARM refused (got %s)", result.name()), result == CTRL_REFUSED);
+    check($sformatf("ctrl: ERROR_ADDR 0x10c (got 0x%0h)", model.last_error_addr()),
+          model.last_error_addr() == 'h10C && model.commit_refused_seen());
+
+    result = model.write_ctrl(32'h1, 4'b1110, good, err_addr);
+    check($sformatf("ctrl: ARM without byte 0 ignored (got %s)", result.name()),
+          result == CTRL_NONE && model.arm_state() == ARM_DISARMED);
+
+    result = model.write_ctrl(32'h1, 4'b0001, good, err_addr);
+    check($sformatf("ctrl: ARM accepted (got %s)", result.name()),
+          result == CTRL_COMMIT && model.arm_state() == ARM_ARMED);
+    check($sformatf("ctrl: ERROR_ADDR kept (got 0x%0h)", model.last_error_addr()),
+          model.last_error_addr() == 'h10C && model.commit_refused_seen());
+
+    result = model.write_ctrl(32'h2, 4'b0010, good, err_addr);
+    check($sformatf("ctrl: DISARM without byte 0 ignored (got %s)", result.name()),
+          result == CTRL_NONE && model.arm_state() == ARM_ARMED);
+
+    model.clear_errors(2'b01);
+    result = model.write_ctrl(32'h3, 4'b0001, bad, err_addr);
+    check($sformatf("ctrl: ARM with DISARM disarms (got %s)", result.name()),
+          result == CTRL_DISARM && model.arm_state() == ARM_DISARMED);
+    check("ctrl: ARM with DISARM checks nothing", !model.commit_refused_seen());
+
+    bad.delete();
+    bad[RegCounterLimit+'h10] = 0;
+    bad[RegBranch+'h14] = branch(BR_COND, 0, ACT_ADVANCE, 1) | (3 << 16);
+    result = model.write_ctrl(32'h1, 4'b1111, bad, err_addr);
+    check($sformatf("ctrl: second refusal at 0x614 (got 0x%0h)", model.last_error_addr()),
+          result == CTRL_REFUSED && model.last_error_addr() == 'h614 && err_addr == 'h614);
+  endtask
+
   initial begin
     uart_equal(large_build, "uart equal large", 100, 0, 0);
     uart_equal(small_build, "uart equal small", 100, 0, 0);
@@ -1064,6 +1207,10 @@ module lvt_model_test;
     setup_hold();
     refused_commit();
     field_log();
+    for (int unsigned gap = 2; gap <= 5; gap++) false_start(gap);
+    status_state(0);
+    status_state(1);
+    ctrl_write();
     uart_random(300);
     spi_random(300);
     $display("%0d passed, %0d failed", passed, failed);
