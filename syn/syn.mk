@@ -1,0 +1,40 @@
+SYN_OUT := build/synth
+SYN_RTL := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f)
+
+SYN_TOP_large := lvt_top_large
+SYN_LIST_large := rtl/large.f
+SYN_PARAMS_large :=
+
+SYN_TOP_bitrec := lvt_bitrec
+SYN_LIST_bitrec := rtl/large.f
+SYN_PARAMS_bitrec := SPC=16 DECISION_LANES=3
+
+SYN_TOP_seq := lvt_seq
+SYN_LIST_seq := rtl/large.f
+SYN_PARAMS_seq := NUM_SLOTS=4 SPC=16 NUM_STATES=8 NUM_COUNTERS=4 NUM_TIMERS=2 NUM_CONDITIONS=8
+
+.PHONY: synth synth-unit
+.PRECIOUS: $(SYN_OUT)/%/netlist.v
+
+synth: $(SYN_OUT)/large/sta_slow.txt $(SYN_OUT)/large/sta_fast.txt
+	python3 syn/report.py $(SYN_OUT)/large
+
+synth-unit: $(foreach unit,bitrec seq,$(SYN_OUT)/$(unit)/sta_slow.txt $(SYN_OUT)/$(unit)/sta_fast.txt)
+	@status=0; \
+	for unit in bitrec seq; do python3 syn/report.py $(SYN_OUT)/$$unit || status=1; done; \
+	exit $$status
+
+# ABC can hang on a long TMPDIR when TERM is unset.
+$(SYN_OUT)/%/netlist.v: $(SYN_RTL) syn/synth.tcl
+	@mkdir -p $(@D)
+	@rm -f $@
+	TMPDIR=/tmp LVT_TOP=$(SYN_TOP_$*) LVT_FILELIST=$(SYN_LIST_$*) LVT_PARAMS="$(SYN_PARAMS_$*)" \
+	  LVT_WORK=$(@D) yosys -q -l $(@D)/yosys.log -c syn/synth.tcl > $(@D)/yosys.out 2>&1 \
+	  || { tail -n 20 $(@D)/yosys.log; exit 1; }
+
+$(SYN_OUT)/%/sta_slow.txt $(SYN_OUT)/%/sta_fast.txt: $(SYN_OUT)/%/netlist.v syn/sta.tcl syn/lvt.sdc
+	@for corner in slow fast; do \
+	  LVT_TOP=$(SYN_TOP_$*) LVT_WORK=$(@D) LVT_CORNER=$$corner LVT_SDC=syn/lvt.sdc \
+	    sta -no_init -exit syn/sta.tcl > $(@D)/sta_$$corner.txt 2>&1 \
+	    || { tail -n 5 $(@D)/sta_$$corner.txt; rm -f $(@D)/sta_*.txt; exit 1; }; \
+	done
