@@ -57,12 +57,15 @@ module lvt_bitrec_nco
     mask_t at_or_after;
   } point_t;
 
-  // Resync window of the next bit: nominal point, the two clamped points and
-  // the masks of early, late and in-window edge positions
+  // Resync window of the next bit: nominal point, the two clamped points, the
+  // early and late edge bounds and the masks of early, late and in-window edge
+  // positions
   typedef struct packed {
     point_t nominal;
     point_t early;
     point_t late;
+    int_t   low;
+    int_t   high;
     mask_t  window;
     mask_t  early_edges;
     mask_t  late_edges;
@@ -109,12 +112,26 @@ module lvt_bitrec_nco
     return '{value: value, at_or_after: at_or_after(value)};
   endfunction
 
+  // Positions of this word at or after a value counted from the last word
+  function automatic mask_t carried(int_t value);
+    mask_t mask;
+    for (int pos = 0; pos < SPC; pos++) mask[pos] = int_t'(pos + SPC) >= value;
+    return mask;
+  endfunction
+
   // Lowest set bit through a log-depth prefix OR
   function automatic mask_t first_one(mask_t mask);
     mask_t seen;
     seen = mask << 1;
     for (int span = 1; span < SPC; span = span * 2) seen = seen | (seen << span);
     return mask & ~seen;
+  endfunction
+
+  // Lowest set bit of a mask that is set from some position upwards. Every
+  // sample point, floor and realigned point mask has this form, which saves
+  // the prefix OR in each step.
+  function automatic mask_t first_of_run(mask_t mask);
+    return mask & ~(mask << 1);
   endfunction
 
   function automatic logic [PosBits-1:0] encode(mask_t onehot);
@@ -127,7 +144,7 @@ module lvt_bitrec_nco
   function automatic verdict_t verdict_of(mask_t allowed, mask_t reached, mask_t level);
     verdict_t verdict;
     verdict.set = allowed & reached;
-    verdict.onehot = first_one(verdict.set);
+    verdict.onehot = first_of_run(verdict.set);
     verdict.found = |verdict.set;
     verdict.value = |(verdict.onehot & level);
     return verdict;
@@ -156,19 +173,18 @@ module lvt_bitrec_nco
   assign low_offset = period - sjw - sample_point + wide_t'(255);
   assign high_offset = period + sjw - sample_point;
 
-  wide_t next_nominal_q, next_early_q, next_late_q, next_low_q, next_high_q, edge_point_q;
+  wide_t next_nominal_q, edge_point_q, held_low_q, held_high_q;
   int_t period_int_q, point_int_q, minus_int_q, plus_int_q, low_int_q, high_int_q;
   frac_t period_frac_q, low_frac_q, high_frac_q;
   frac_t [Steps-1:0] period_multiple_q, edge_fraction_q;
   logic [Steps-1:0] edge_carry_q, edge_low_q, edge_high_q;
-  delta_t edge_at_q, edge_exact_q, edge_window_q, edge_early_edges_q, edge_late_edges_q;
-  delta_t edge_nominal_q, edge_early_q, edge_late_q;
-  int_t edge_nominal_int_q, edge_early_int_q, edge_late_int_q;
+  int_t edge_nominal_int_q, edge_early_int_q, edge_late_int_q, edge_low_int_q, edge_high_int_q;
 
-  function automatic delta_t at_least(wide_t bound);
+  // Offsets q - p from -(SPC-1) to SPC-1 at or after a whole-sample distance
+  function automatic delta_t at_least(int_t distance);
     delta_t bounds;
     for (int index = 0; index < DeltaN; index++)
-    bounds[index] = ((wide_t'(index) - wide_t'(SPC) + wide_t'(1)) <<< FracW) >= (bound & ~wide_t'(255));
+    bounds[index] = int_t'(index - int'(SPC) + 1) >= distance;
     return bounds;
   endfunction
 
@@ -188,11 +204,9 @@ module lvt_bitrec_nco
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_nominal_q <= '0;
-      next_early_q <= '0;
-      next_late_q <= '0;
-      next_low_q <= '0;
-      next_high_q <= '0;
       edge_point_q <= '0;
+      held_low_q <= '0;
+      held_high_q <= '0;
       period_int_q <= '0;
       point_int_q <= '0;
       minus_int_q <= '0;
@@ -207,25 +221,19 @@ module lvt_bitrec_nco
       edge_carry_q <= '0;
       edge_low_q <= '0;
       edge_high_q <= '0;
-      edge_at_q <= '0;
-      edge_exact_q <= '0;
-      edge_window_q <= '0;
-      edge_early_edges_q <= '0;
-      edge_late_edges_q <= '0;
-      edge_nominal_q <= '0;
-      edge_early_q <= '0;
-      edge_late_q <= '0;
       edge_nominal_int_q <= '0;
       edge_early_int_q <= '0;
       edge_late_int_q <= '0;
+      edge_low_int_q <= '0;
+      edge_high_int_q <= '0;
     end else begin
       // wide offsets for the register update, one word already taken off
       next_nominal_q <= period - word;
-      next_early_q <= period - sjw - word;
-      next_late_q <= period + sjw - word;
-      next_low_q <= low_offset - word;
-      next_high_q <= high_offset - word;
       edge_point_q <= sample_point - word;
+
+      // offsets of the window bounds from a held nominal point
+      held_low_q <= low_offset - period;
+      held_high_q <= high_offset - period;
 
       // saturated whole samples for the in-word steps
       period_int_q <= saturate(period);
@@ -244,18 +252,11 @@ module lvt_bitrec_nco
       edge_low_q <= edge_low;
       edge_high_q <= edge_high;
 
-      // position tables of a point realigned to an edge at position 0
-      edge_at_q <= at_least(sample_point);
-      edge_exact_q <= at_least(sample_point) & ~at_least(sample_point + wide_t'(256));
-      edge_nominal_q <= at_least(sample_point + period);
-      edge_early_q <= at_least(sample_point + period - sjw);
-      edge_late_q <= at_least(sample_point + period + sjw);
-      edge_window_q <= ~at_least(sample_point + period + wide_t'(256));
-      edge_early_edges_q <= ~at_least(sample_point + low_offset);
-      edge_late_edges_q <= at_least(sample_point + high_offset + wide_t'(256));
       edge_nominal_int_q <= saturate(sample_point + period);
       edge_early_int_q <= saturate(sample_point + period - sjw);
       edge_late_int_q <= saturate(sample_point + period + sjw);
+      edge_low_int_q <= saturate(sample_point + low_offset);
+      edge_high_int_q <= saturate(sample_point + high_offset);
     end
   end
 
@@ -265,11 +266,43 @@ module lvt_bitrec_nco
   logic start_q, start_d;  // pending decision is the start bit
   logic [3:0] left_q, left_d;  // decisions left in the frame
   logic [2:0] floor_q, floor_d;  // first allowed position in the next word
-  wide_t point_q, point_d;  // pending or nominal sample point
-  wide_t early_q, early_d;  // nominal point - SJW
-  wide_t late_q, late_d;  // nominal point + SJW
-  wide_t low_q, low_d;  // edges below this position are early
-  wide_t high_q, high_d;  // edges above this position are late
+
+  // Narrow copies of the pending point and the resync window, in whole
+  // samples from the start of the last valid word and saturated. A saturated
+  // value is a bound, which is exact for the masks of the next word, and the
+  // quiet set refreshes it from the wide point before it can matter.
+  int_t  near_point;  // pending or nominal sample point
+  frac_t near_frac;  // its fraction
+  int_t  near_early;  // nominal point - SJW
+  int_t  near_late;  // nominal point + SJW
+  int_t  near_low;  // edges below this position are early
+  int_t  near_high;  // edges above this position are late
+
+  // Both sets are registered and the choice between them is made at the start
+  // of the next word, which keeps the late ending select off the narrow
+  // registers.
+  end_e  ending_q;  // origin of the pending point after the last valid word
+  logic  from_word_q;  // its window came from a decision in that word
+  int_t event_point_q, event_early_q, event_late_q, event_low_q, event_high_q;
+  frac_t event_frac_q;
+  int_t quiet_point_q, quiet_early_q, quiet_late_q, quiet_low_q, quiet_high_q;
+  int_t quiet_point_d, quiet_early_d, quiet_late_d, quiet_low_d, quiet_high_d;
+  frac_t quiet_frac_q, quiet_frac_d;
+  logic quiet_q;  // last valid word had no event
+
+  always_comb begin
+    near_point = quiet_q ? quiet_point_q : event_point_q;
+    near_early = quiet_q ? quiet_early_q : event_early_q;
+    near_late  = quiet_q ? quiet_late_q : event_late_q;
+    near_low   = quiet_q ? quiet_low_q : event_low_q;
+    near_high  = quiet_q ? quiet_high_q : event_high_q;
+    unique case (ending_q)
+      END_EDGE: near_frac = edge_point_q[FracW-1:0];
+      END_DECIDED: near_frac = event_frac_q;
+      END_EARLY, END_LATE: near_frac = from_word_q ? event_frac_q : quiet_frac_q;
+      default: near_frac = quiet_frac_q;
+    endcase
+  end
 
   // REALIGNED POINT TABLES
   // Per edge position p: whether p + SP falls in the word and the level there
@@ -280,6 +313,30 @@ module lvt_bitrec_nco
   assign edge_inside = SPC'({{Sat + 16{1'b0}}, {SPC{1'b1}}} >> point_shift);
   assign level_shift = SPC'({{Sat + 16{1'b0}}, level_i} >> point_shift);
 
+  // Whole sample of a point realigned to an edge at each position, so that no
+  // adder follows the edge pick
+  int_t [SPC-1:0] edge_point_table;
+
+  always_comb begin
+    for (int pos = 0; pos < SPC; pos++) edge_point_table[pos] = int_t'(pos) + point_int_q;
+  end
+
+  // Position tables of a point realigned to an edge at position 0. They follow
+  // registered constants only, so they are not registered themselves.
+  delta_t edge_at, edge_exact, edge_window, edge_early_edges, edge_late_edges;
+  delta_t edge_nominal, edge_early, edge_late;
+
+  always_comb begin
+    edge_at = at_least(point_int_q);
+    edge_exact = at_least(point_int_q) & ~at_least(point_int_q + int_t'(1));
+    edge_nominal = at_least(edge_nominal_int_q);
+    edge_early = at_least(edge_early_int_q);
+    edge_late = at_least(edge_late_int_q);
+    edge_window = ~at_least(edge_nominal_int_q + int_t'(1));
+    edge_early_edges = ~at_least(edge_low_int_q);
+    edge_late_edges = at_least(edge_high_int_q + int_t'(1));
+  end
+
   // STATE PHASE TABLE
   // Carries of the fraction of the registered point after k more bits, built
   // in parallel with the first edge search.
@@ -289,7 +346,7 @@ module lvt_bitrec_nco
 
   always_comb begin
     for (int step = 0; step < Steps; step++) begin
-      state_fraction[step] = point_q[FracW-1:0] + period_multiple_q[step];
+      state_fraction[step] = near_frac + period_multiple_q[step];
       state_carry[step] = ({1'b0, state_fraction[step]} + {1'b0, period_frac_q}) > 9'd255;
       state_low[step] = ({1'b0, state_fraction[step]} + {1'b0, low_frac_q}) > 9'd255;
       state_high[step] = ({1'b0, state_fraction[step]} + {1'b0, high_frac_q}) > 9'd255;
@@ -301,9 +358,11 @@ module lvt_bitrec_nco
     search.nominal = make_point(value + period_int_q + int_t'(carry));
     search.early = make_point(value + minus_int_q + int_t'(carry));
     search.late = make_point(value + plus_int_q + int_t'(carry));
+    search.low = value + low_int_q + int_t'(low);
+    search.high = value + high_int_q + int_t'(high);
     search.window = ~at_or_after(search.nominal.value + int_t'(1));
-    search.early_edges = ~at_or_after(value + low_int_q + int_t'(low));
-    search.late_edges = at_or_after(value + high_int_q + int_t'(high) + int_t'(1));
+    search.early_edges = ~at_or_after(search.low);
+    search.late_edges = at_or_after(search.high + int_t'(1));
     return search;
   endfunction
 
@@ -315,7 +374,7 @@ module lvt_bitrec_nco
   mode_e mode;
   logic start, from_word, late_decision;
   logic [3:0] left;
-  mask_t after, allowed, hunt_onehot, search_onehot, edge_onehot, decided_set, decided_onehot;
+  mask_t after, allowed, hunt_set, search_set, edge_onehot, decided_set, decided_onehot;
   point_t pending, edge_point;
   search_t search, edge_search, next_search;
   phase_t phase, decided_phase;
@@ -344,13 +403,15 @@ module lvt_bitrec_nco
       allowed = '1;
     end
     after = '1;
-    pending = make_point(saturate(point_q));
+    pending = '{value: near_point - int_t'(SPC), at_or_after: carried(near_point)};
     search.nominal = pending;
-    search.early = make_point(saturate(early_q));
-    search.late = make_point(saturate(late_q));
-    search.window = ~at_or_after(pending.value + int_t'(1));
-    search.early_edges = ~at_or_after(saturate(low_q));
-    search.late_edges = at_or_after(saturate(high_q) + int_t'(1));
+    search.early = '{value: near_early - int_t'(SPC), at_or_after: carried(near_early)};
+    search.late = '{value: near_late - int_t'(SPC), at_or_after: carried(near_late)};
+    search.low = near_low - int_t'(SPC);
+    search.high = near_high - int_t'(SPC);
+    search.window = ~carried(near_point + int_t'(1));
+    search.early_edges = ~carried(near_low);
+    search.late_edges = carried(near_high + int_t'(1));
     phase = '0;
     decided_phase = '0;
     decided_value = '0;
@@ -371,28 +432,43 @@ module lvt_bitrec_nco
       // edge event
       // Both searches run before the mode of this step is known, because the
       // mode depends on the value decided in the previous step.
-      hunt_onehot = first_one(edge_i & ~level_i & after);
-      search_onehot = first_one(edge_i & after & search.window);
-      is_early = |(search_onehot & search.early_edges);
-      is_late = |(search_onehot & search.late_edges);
+      // The early bound is a run from position 0 and the late bound a run up
+      // to the top, so the first edge is classified by reductions over all
+      // candidates without waiting for the priority pick.
+      hunt_set = edge_i & ~level_i & after;
+      search_set = edge_i & after & search.window;
+      is_early = |(search_set & search.early_edges);
+      is_late = |(search_set & search.late_edges) && !(|(search_set & ~search.late_edges));
       unique case (mode)
-        MODE_HUNT: edge_onehot = hunt_onehot;
-        MODE_SEARCH: edge_onehot = search_onehot;
-        default: edge_onehot = '0;
+        MODE_HUNT: begin
+          edge_onehot = first_one(hunt_set);
+          found = |hunt_set;
+        end
+        MODE_SEARCH: begin
+          edge_onehot = first_one(search_set);
+          found = |search_set;
+        end
+        default: begin
+          edge_onehot = '0;
+          found = 1'b0;
+        end
       endcase
-      found = |edge_onehot;
       edge_int = int_t'(encode(edge_onehot));
-      edge_point.value = edge_int + point_int_q;
-      edge_point.at_or_after = shifted(edge_onehot, edge_at_q);
+      edge_point.value = '0;
+      for (int pos = 0; pos < SPC; pos++)
+      if (edge_onehot[pos]) edge_point.value = edge_point.value | edge_point_table[pos];
+      edge_point.at_or_after = shifted(edge_onehot, edge_at);
       edge_search.nominal.value = edge_int + edge_nominal_int_q;
-      edge_search.nominal.at_or_after = shifted(edge_onehot, edge_nominal_q);
+      edge_search.nominal.at_or_after = shifted(edge_onehot, edge_nominal);
       edge_search.early.value = edge_int + edge_early_int_q;
-      edge_search.early.at_or_after = shifted(edge_onehot, edge_early_q);
+      edge_search.early.at_or_after = shifted(edge_onehot, edge_early);
       edge_search.late.value = edge_int + edge_late_int_q;
-      edge_search.late.at_or_after = shifted(edge_onehot, edge_late_q);
-      edge_search.window = shifted(edge_onehot, edge_window_q);
-      edge_search.early_edges = shifted(edge_onehot, edge_early_edges_q);
-      edge_search.late_edges = shifted(edge_onehot, edge_late_edges_q);
+      edge_search.late.at_or_after = shifted(edge_onehot, edge_late);
+      edge_search.low = edge_int + edge_low_int_q;
+      edge_search.high = edge_int + edge_high_int_q;
+      edge_search.window = shifted(edge_onehot, edge_window);
+      edge_search.early_edges = shifted(edge_onehot, edge_early_edges);
+      edge_search.late_edges = shifted(edge_onehot, edge_late_edges);
 
       // Decisions of every source are formed next to the edge search, so that
       // only a select follows it. A realigned point decides at the edge
@@ -400,13 +476,13 @@ module lvt_bitrec_nco
       held_verdict = verdict_of(allowed, pending.at_or_after, level_i);
       early_verdict = verdict_of(allowed, search.early.at_or_after, level_i);
       late_verdict = verdict_of(allowed, search.late.at_or_after, level_i);
-      floor_onehot = first_one(allowed);
+      floor_onehot = first_of_run(allowed);
       floor_found = |allowed;
       floor_value = |(floor_onehot & level_i);
       allowed_shift = SPC'({{Sat + 16{1'b1}}, allowed} >> point_shift);
       on_floor = ~|(edge_onehot & allowed_shift);
       edge_verdict.set = on_floor ? allowed : edge_point.at_or_after;
-      edge_verdict.onehot = on_floor ? floor_onehot : shifted(edge_onehot, edge_exact_q);
+      edge_verdict.onehot = on_floor ? floor_onehot : shifted(edge_onehot, edge_exact);
       edge_verdict.found = on_floor ? floor_found : |(edge_onehot & edge_inside);
       edge_verdict.value = on_floor ? floor_value : |(edge_onehot & level_shift);
       source = SOURCE_HELD;
@@ -491,10 +567,11 @@ module lvt_bitrec_nco
     end
   end
 
-  // WIDE UPDATE
-  // The wide points are rebuilt once per word from the last narrow origin, so
-  // no wide adder sits between the steps. A narrow origin only moves the upper
-  // bits of a constant by one, so those are selected rather than added.
+  // WIDE POINT
+  // The wide point is rebuilt one word late from the registered origin of the
+  // last event, so no wide adder follows the steps. It only feeds the narrow
+  // copies of a word without events. A narrow origin only moves the upper bits
+  // of a constant by one, so those are selected rather than added.
   typedef logic signed [NearW-1:0] near_t;
 
   function automatic wide_t add_near(near_t near, wide_t constant);
@@ -509,40 +586,54 @@ module lvt_bitrec_nco
     return (upper <<< NearW) | wide_t'(low[NearW-1:0]);
   endfunction
 
-  near_t decided_point, edge_near;
-  wide_t held_shift;
-  frac_t decided_frac;
+  near_t decided_point_q;  // last decided point in that word
+  logic [PosBits-1:0] edge_pos_q;  // last edge in that word
+  wide_t base_q;  // pending point from the start of that word
+  wide_t point_now;  // pending point from the start of this word
+
+  wide_t origin_now, clamp_now;
+
+  always_comb begin
+    if (ending_q == END_DECIDED || (from_word_q && (ending_q == END_EARLY || ending_q == END_LATE)))
+      origin_now = add_near(decided_point_q, next_nominal_q);
+    else if (ending_q == END_EDGE)
+      origin_now = add_near(near_t'({edge_pos_q, 8'h00}), edge_point_q);
+    else origin_now = base_q - word;
+    unique case (ending_q)
+      END_EARLY: clamp_now = -sjw;
+      END_LATE:  clamp_now = sjw;
+      default:   clamp_now = '0;
+    endcase
+    point_now = origin_now + clamp_now;
+  end
+
+  // NARROW UPDATE
+  // A word with events takes its narrow values from the steps, a word without
+  // from the wide point.
+  near_t decided_point;
+  frac_t decided_frac, following_frac;
+  logic [StepW-1:0] following_step;
 
   always_comb begin
     decided_frac = decided_phase.from_edge ? edge_fraction_q[decided_phase.steps] :
         state_fraction[decided_phase.steps];
     decided_point = {decided_value, decided_frac};
-    edge_near = near_t'({edge_pos, 8'h00});
-    held_shift = -word;
+    // A decision is never made in the last step, so the next index exists
+    following_step = decided_phase.steps + 1'b1;
+    following_frac = decided_phase.from_edge ? edge_fraction_q[following_step] :
+        state_fraction[following_step];
 
-    point_d = point_q + held_shift;
-    early_d = early_q + held_shift;
-    late_d = late_q + held_shift;
-    low_d = low_q + held_shift;
-    high_d = high_q + held_shift;
-    unique case (ending)
-      END_DECIDED: begin
-        point_d = add_near(decided_point, next_nominal_q);
-        early_d = add_near(decided_point, next_early_q);
-        late_d  = add_near(decided_point, next_late_q);
-        low_d   = add_near(decided_point, next_low_q);
-        high_d  = add_near(decided_point, next_high_q);
-      end
-      END_EDGE: point_d = add_near(edge_near, edge_point_q);
-      END_EARLY: point_d = from_word ? add_near(decided_point, next_early_q) : early_q + held_shift;
-      END_LATE: point_d = from_word ? add_near(decided_point, next_late_q) : late_q + held_shift;
-      default: ;
-    endcase
+    quiet_point_d = saturate(point_now);
+    quiet_frac_d = point_now[FracW-1:0];
+    quiet_early_d = saturate(point_now - sjw);
+    quiet_late_d = saturate(point_now + sjw);
+    quiet_low_d = saturate(point_now + held_low_q);
+    quiet_high_d = saturate(point_now + held_high_q);
 
-    run_d   = (mode != MODE_HUNT);
-    lock_d  = (mode == MODE_LOCK);
+    run_d = (mode != MODE_HUNT);
+    lock_d = (mode == MODE_LOCK);
     start_d = start;
-    left_d  = left;
+    left_d = left;
     floor_d = floor_next;
     if (!valid_i) begin
       run_d   = restart_i ? 1'b0 : run_q;
@@ -550,11 +641,6 @@ module lvt_bitrec_nco
       start_d = restart_i ? 1'b0 : start_q;
       left_d  = restart_i ? '0 : left_q;
       floor_d = restart_i ? '0 : floor_q;
-      point_d = point_q;
-      early_d = early_q;
-      late_d  = late_q;
-      low_d   = low_q;
-      high_d  = high_q;
     end
   end
 
@@ -565,22 +651,55 @@ module lvt_bitrec_nco
       start_q <= 1'b0;
       left_q  <= '0;
       floor_q <= '0;
-      point_q <= '0;
-      early_q <= '0;
-      late_q  <= '0;
-      low_q   <= '0;
-      high_q  <= '0;
     end else if (enable_i) begin
       run_q   <= run_d;
       lock_q  <= lock_d;
       start_q <= start_d;
       left_q  <= left_d;
       floor_q <= floor_d;
-      point_q <= point_d;
-      early_q <= early_d;
-      late_q  <= late_d;
-      low_q   <= low_d;
-      high_q  <= high_d;
+    end
+  end
+
+  // Bubbles hold the point and its narrow copies
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ending_q <= END_HELD;
+      quiet_q <= 1'b1;
+      from_word_q <= 1'b0;
+      decided_point_q <= '0;
+      edge_pos_q <= '0;
+      base_q <= '0;
+      event_point_q <= '0;
+      event_frac_q <= '0;
+      event_early_q <= '0;
+      event_late_q <= '0;
+      event_low_q <= '0;
+      event_high_q <= '0;
+      quiet_point_q <= '0;
+      quiet_frac_q <= '0;
+      quiet_early_q <= '0;
+      quiet_late_q <= '0;
+      quiet_low_q <= '0;
+      quiet_high_q <= '0;
+    end else if (enable_i && valid_i) begin
+      ending_q <= ending;
+      quiet_q <= (ending == END_HELD);
+      from_word_q <= from_word;
+      decided_point_q <= decided_point;
+      edge_pos_q <= edge_pos;
+      base_q <= point_now;
+      event_point_q <= pending.value;
+      event_frac_q <= following_frac;
+      event_early_q <= search.early.value;
+      event_late_q <= search.late.value;
+      event_low_q <= search.low;
+      event_high_q <= search.high;
+      quiet_point_q <= quiet_point_d;
+      quiet_frac_q <= quiet_frac_d;
+      quiet_early_q <= quiet_early_d;
+      quiet_late_q <= quiet_late_d;
+      quiet_low_q <= quiet_low_d;
+      quiet_high_q <= quiet_high_d;
     end
   end
 
@@ -588,6 +707,6 @@ module lvt_bitrec_nco
 
   // ASSERTIONS
   `LVT_ASSERT(NcoNoLateDecision, enable_i && valid_i |-> !late_decision)
-  `LVT_ASSERT(NcoWindowOrdered, enable_i && run_q && !lock_q |-> early_q <= late_q)
+  `LVT_ASSERT(NcoWindowOrdered, enable_i && run_q && !lock_q |-> near_early <= near_late)
 
 endmodule

@@ -2,39 +2,70 @@
 set -u
 cd "$(dirname "$0")/../../.."
 root=$(pwd)
-jobs=${JOBS:-2}
 tests=${TESTS:-"uart_random:1 uart_random:2 uart_random:3 spi_random:1 spi_random:2 spi_fast:1 spi_fast:2 boundary:1 boundary:2 period8:1 sjw_clamp:1 sjw_clamp:2 period_max:1"}
-passed=0
-failed=0
+long=${LONG:-0}  # 1 for the full lengths
+plusargs=""
+[ "$long" = 1 ] && plusargs="+long"
+builds="large:16:3 small:8:2"
 
-for build in large:16:3 small:8:2; do
-  IFS=: read -r name spc lanes <<<"$build"
+# The two builds compile side by side with one job each, because most of the
+# compile time sits in one generated file.
+build_one() {
+  IFS=: read -r name spc lanes <<<"$1"
   dir="$root/build/bitrec-$name"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique \
-      -GSPC="$spc" -GDECISION_LANES="$lanes" \
-      -Irtl --top-module tb_bitrec --Mdir "$dir/obj" -o tb_bitrec \
-      rtl/lvt_pkg.sv rtl/lvt_bitrec_nco.sv rtl/lvt_bitrec_spi.sv rtl/lvt_bitrec.sv \
-      dv/unit/bitrec/bitrec_tb_pkg.sv dv/unit/bitrec/tb_bitrec.sv >"$dir/build.log" 2>&1; then
-    echo "BUILD FAIL $name (see $dir/build.log)"
-    failed=$((failed + 1))
-    continue
+  verilator --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique \
+    -GSPC="$spc" -GDECISION_LANES="$lanes" \
+    -Irtl --top-module tb_bitrec --Mdir "$dir/obj" -o tb_bitrec \
+    rtl/lvt_pkg.sv rtl/lvt_bitrec_nco.sv rtl/lvt_bitrec_spi.sv rtl/lvt_bitrec.sv \
+    dv/unit/bitrec/bitrec_tb_pkg.sv dv/unit/bitrec/tb_bitrec.sv >"$dir/build.log" 2>&1
+}
+
+run_one() {
+  name=$1 test=$2 seed=$3
+  dir="$root/build/bitrec-$name"
+  log="$dir/$test-$seed.log"
+  if "$dir/obj/tb_bitrec" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 $plusargs >"$log" 2>&1 && grep -q "^PASS" "$log"; then
+    echo "pass $name $test $seed"
+  else
+    echo "FAIL $name $test $seed (see $log)"
   fi
-  for entry in $tests; do
-    test=${entry%%:*}
-    seed=${entry##*:}
-    log="$dir/$test-$seed.log"
-    if "$dir/obj/tb_bitrec" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 >"$log" 2>&1 && grep -q "^PASS" "$log"; then
-      passed=$((passed + 1))
-      echo "pass $name $test $seed"
-    else
-      failed=$((failed + 1))
-      echo "FAIL $name $test $seed (see $log)"
-    fi
-  done
+}
+export -f run_one
+export root plusargs
+
+pids=""
+for build in $builds; do
+  build_one "$build" &
+  pids="$pids $!"
+done
+built=""
+failed=0
+set -- $pids
+for build in $builds; do
+  name=${build%%:*}
+  if wait "$1"; then
+    built="$built $name"
+  else
+    echo "BUILD FAIL $name (see $root/build/bitrec-$name/build.log)"
+    failed=$((failed + 1))
+  fi
+  shift
 done
 
+# Two runs at a time, longest first
+jobs_file=$(mktemp)
+for name in $built; do
+  for entry in $tests; do
+    echo "$name ${entry%%:*} ${entry##*:}"
+  done
+done | awk '$2 == "period_max" {print; next} {rest = rest $0 "\n"} END {printf "%s", rest}' >"$jobs_file"
+results=$(xargs -P 2 -L 1 bash -c 'run_one "$@"' _ <"$jobs_file")
+rm -f "$jobs_file"
+echo "$results"
+passed=$(grep -c "^pass" <<<"$results")
+failed=$((failed + $(grep -c "^FAIL" <<<"$results")))
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -15,7 +15,12 @@ module tb_bitrec;
   decision_t [DECISION_LANES-1:0] decision;
   marker_t [NumMarkers-1:0] marker;
 
-  always #5 clk = ~clk;
+  // The driver makes the clock itself, so a word costs one process wakeup,
+  // which sets the pace of the long-period tests.
+  task automatic tick();
+    #5 clk = 1'b1;
+    #5 clk = 1'b0;
+  endtask
 
   lvt_bitrec #(
       .SPC(SPC),
@@ -51,6 +56,7 @@ module tb_bitrec;
   int unsigned errors, words_checked, full_words, marker_overflows, decisions_checked;
   int unsigned markers_checked;
   string test_name;
+  bit long_run;  // +long runs the full lengths
 
   function automatic void report_error(string text);
     errors++;
@@ -142,7 +148,7 @@ module tb_bitrec;
     expected_t entry;
     bit line_level[NumLines];
     bit line_changed[NumLines];
-    @(negedge clk);
+    tick();
     if (pipeline.size() == 2) check_word(pipeline.pop_front());
     entry.tag = '{valid: valid, epoch: epoch};
     entry.first_sample = now;
@@ -208,12 +214,12 @@ module tb_bitrec;
   endtask
 
   task automatic do_reset();
-    @(negedge clk);
-    #2 rst_n = 1'b0;
+    tick();
+    rst_n  = 1'b0;
     tag_in = '0;
     pipeline.delete();
-    repeat (2) @(negedge clk);
-    #2 rst_n = 1'b1;
+    repeat (2) tick();
+    rst_n = 1'b1;
     model.restart();
   endtask
 
@@ -223,7 +229,7 @@ module tb_bitrec;
   endfunction
 
   task automatic uart_traffic(int frames, real bit_time, int gap_max, int false_permille,
-                              int break_permille);
+                              int break_permille, int tail_bits = 2);
     real start = real'(now) + $urandom_range(0, 40);
     for (int index = 0; index < frames; index++) begin
       int kind = 0;
@@ -238,7 +244,7 @@ module tb_bitrec;
       end
       start += bit_time * $urandom_range(0, gap_max) + $urandom_range(0, 3);
     end
-    run_until(longint'(start) + 2 * longint'(bit_time) + 4 * SPC);
+    run_until(longint'(start) + longint'(tail_bits) * longint'(bit_time) + 4 * SPC);
   endtask
 
   task automatic spi_traffic(int frames, real half);
@@ -377,7 +383,7 @@ module tb_bitrec;
     bubble_permille = 20;
     generator.jitter = 3.0;
     generator.glitch_permille = 0;
-    uart_traffic(1, real'(1 << 24) * 1.01, 0, 0, 0);
+    uart_traffic(1, real'(1 << 24) * 1.01, 0, 0, 0, long_run ? 2 : 0);
   endtask
 
   task automatic test_sjw_clamp();
@@ -400,6 +406,7 @@ module tb_bitrec;
     bit coverage_ok;
     if (!$value$plusargs("test=%s", test_name)) test_name = "uart_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    long_run = $test$plusargs("long");
     void'($urandom(seed));
     generator = new();
     model = new();
@@ -414,13 +421,13 @@ module tb_bitrec;
     level = '0;
     edges = '0;
     errors = 0;
-    repeat (3) @(negedge clk);
+    repeat (3) tick();
     rst_n = 1'b1;
 
     case (test_name)
-      "uart_random": test_uart_random(30);
-      "spi_random": test_spi_random(30, 1'b0);
-      "spi_fast": test_spi_random(20, 1'b1);
+      "uart_random": test_uart_random(long_run ? 30 : 12);
+      "spi_random": test_spi_random(long_run ? 30 : 12, 1'b0);
+      "spi_fast": test_spi_random(long_run ? 20 : 10, 1'b1);
       "boundary": test_boundary();
       "period8": test_period8();
       "period_max": test_period_max();
