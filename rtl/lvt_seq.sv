@@ -46,8 +46,8 @@ module lvt_seq
 
   localparam int unsigned CntW = $clog2(SPC + 2);  // 0 to SPC + 1
   localparam int unsigned EntryPosW = PosW + 1;  // entry position 0 to SPC
-  localparam int unsigned EntryW = 1 + EntryPosW + 1 + StateW + CondW;
-  localparam int unsigned StepW = $clog2(SeqSteps + 1);
+  localparam int unsigned TargetW = (StateW > CondW) ? StateW : CondW;
+  localparam int unsigned EntryW = 1 + PosW + 1 + TargetW;
   localparam int unsigned CondSlots = 2 ** CondW;
   localparam int unsigned StateSlots = 2 ** StateW;
   localparam int unsigned PosSlots = 2 ** PosW;
@@ -55,11 +55,10 @@ module lvt_seq
   localparam logic [TimeW-1:0] SpcTime = TimeW'(SPC);
 
   typedef struct packed {
-    logic                 valid;
-    logic [EntryPosW-1:0] after;
-    logic                 trigger;
-    logic [StateW-1:0]    next;
-    logic [CondW-1:0]     src_cond;
+    logic               valid;
+    logic [PosW-1:0]    pos;
+    logic               trigger;
+    logic [TargetW-1:0] target;   // next state, or the source condition of a trigger
   } entry_t;
 
   // SLOT CONTROLLERS
@@ -160,32 +159,79 @@ module lvt_seq
 
   // STAGE B: SEQUENCER LOOP
 
+  typedef struct packed {
+    logic              valid;
+    logic [SPC-1:0]    at;         // branch position, one-hot
+    logic              trigger;
+    logic [StateW-1:0] next;
+    logic              src_timer;
+    logic [CondW-1:0]  src_index;
+  } step_t;
+
   arm_state_e arm_q, arm_d;
   logic [StateW-1:0] state_q, state_d;
   logic fresh_q, fresh_d;  // state entered at sample 0 of the next valid word
-  logic [NUM_COUNTERS-1:0][LimitW-1:0] count_rem_q, count_rem_d;
+
+  // The wide values are kept as a base and a small pending term, and the pending term is
+  // folded in during the next word. This keeps the 25-bit and 40-bit arithmetic off the loop.
+  logic [NUM_COUNTERS-1:0][LimitW-1:0] count_base_q, count_base_d;  // remaining = base - sub
+  logic [NUM_COUNTERS-1:0][CntW-1:0] count_sub_q, count_sub_d;
   logic [NUM_COUNTERS-1:0][CntW-1:0] count_left_q, count_left_d;
-  logic [NUM_TIMERS-1:0][TimeW-1:0] timer_rem_q, timer_rem_d;
+  logic [NUM_TIMERS-1:0][TimeW-1:0] timer_rem_q, timer_rem_d;  // samples to the timeout = rem + add
+  logic [NUM_TIMERS-1:0][EntryPosW-1:0] timer_add_q, timer_add_d;
   logic [NUM_TIMERS-1:0] timer_passed_q, timer_passed_d;
   logic [NUM_TIMERS-1:0] timer_here_q, timer_here_d;
   logic [NUM_TIMERS-1:0][PosW-1:0] timer_pos_q, timer_pos_d;
   logic [TimeW-1:0] hold_rem_q, hold_rem_d;
+  logic [PosW-1:0] hold_add_q, hold_add_d;
   logic hold_passed_q, hold_passed_d;
   logic hold_here_q, hold_here_d;
   logic [PosW-1:0] hold_pos_q, hold_pos_d;
-  logic [LimitW-1:0] hold_events_q, hold_events_d;
+  logic [LimitW-1:0] hold_events_q, hold_events_d;  // remaining = events - sub
+  logic [CntW-1:0] hold_sub_q, hold_sub_d;
   logic [CntW-1:0] hold_left_q, hold_left_d;
 
   logic word_ok;
   assign word_ok = tag_a_q.valid && (tag_a_q.epoch == epoch_i) && !commit_i && !disarm_i;
 
+  // Table rows
+  entry_t [StateSlots-1:0][PosSlots-1:0] table_pad;
+
+  always_comb begin
+    table_pad = '0;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      for (int r = 0; r < SPC; r++) begin
+        table_pad[s][r] = table_a_q[s][r];
+      end
+    end
+  end
+
+  // The table is addressed by one-hot state and entry position, so each lookup is one
+  // AND-OR level over the entries instead of a chain of binary multiplexers.
+  function automatic step_t lookup(input logic [StateW-1:0] state, input logic [SPC-1:0] entry);
+    logic [NUM_STATES-1:0] state_hot;
+    entry_t picked;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      state_hot[s] = state == StateW'(s);
+    end
+    picked = '0;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      for (int r = 0; r < SPC; r++) begin
+        picked = picked | (table_pad[s][r] & {EntryW{state_hot[s] && entry[r]}});
+      end
+    end
+    lookup.valid = picked.valid;
+    for (int p = 0; p < SPC; p++) begin
+      lookup.at[p] = picked.pos == PosW'(p);
+    end
+    lookup.trigger = picked.trigger;
+    lookup.next = StateW'(picked.target);
+    lookup.src_timer = 1'b0;
+    lookup.src_index = CondW'(picked.target);
+  endfunction
+
   // First step of a carried-over state
-  logic first_valid;
-  logic [EntryPosW-1:0] first_after;
-  logic first_trigger;
-  logic [StateW-1:0] first_next;
-  logic first_src_timer;
-  logic [CondW-1:0] first_src_index;
+  step_t first_step;
 
   lvt_seq_first #(
       .NUM_STATES(NUM_STATES),
@@ -207,12 +253,12 @@ module lvt_seq
       .timer_here_i(timer_here_q),
       .timer_pos_i(timer_pos_q),
       .timer_passed_i(timer_passed_q),
-      .valid_o(first_valid),
-      .after_o(first_after),
-      .trigger_o(first_trigger),
-      .next_o(first_next),
-      .src_timer_o(first_src_timer),
-      .src_index_o(first_src_index)
+      .valid_o(first_step.valid),
+      .at_o(first_step.at),
+      .trigger_o(first_step.trigger),
+      .next_o(first_step.next),
+      .src_timer_o(first_step.src_timer),
+      .src_index_o(first_step.src_index)
   );
 
   // Holdoff exit
@@ -221,24 +267,21 @@ module lvt_seq
   // at sample 0 of the next word through hold_left_q == 0.
   logic hold_exit;
   logic [PosW-1:0] hold_exit_pos;
+  logic [SPC-1:0] hold_exit_hot;
 
   always_comb begin
     logic event_ok;
     logic [EntryPosW-1:0] event_pos;
+    logic event_hit;
     logic floor_ok;
     logic [PosW-1:0] floor_pos;
 
-    event_ok  = 1'b0;
+    event_ok  = hold_left_q == '0;
     event_pos = '0;
-    if (hold_left_q == '0) begin
-      event_ok = 1'b1;
-    end else begin
-      for (int p = SPC - 1; p >= 0; p--) begin
-        if (hold_fire_a_q[p] && (hold_prefix_a_q[p] == hold_left_q)) begin
-          event_ok  = p < SPC - 1;
-          event_pos = EntryPosW'(p + 1);
-        end
-      end
+    for (int p = 0; p < SPC - 1; p++) begin
+      event_hit = hold_fire_a_q[p] && (hold_prefix_a_q[p] == hold_left_q) && (hold_left_q != '0);
+      event_ok  = event_ok || event_hit;
+      event_pos = event_pos | (EntryPosW'(p + 1) & {EntryPosW{event_hit}});
     end
     floor_ok  = hold_passed_q || hold_here_q;
     floor_pos = hold_passed_q ? '0 : hold_pos_q;
@@ -250,157 +293,117 @@ module lvt_seq
       hold_exit = hold_here_q;
       hold_exit_pos = hold_pos_q;
     end
+    for (int p = 0; p < SPC; p++) begin
+      hold_exit_hot[p] = hold_exit_pos == PosW'(p);
+    end
   end
 
-  // Loop: first step, then table lookups
-  entry_t [StateSlots-1:0][PosSlots-1:0] table_pad;
+  // Loop: the first step from registered values, then table lookups
+  logic loop_run;
+  logic loop_rearm;
+  step_t [SeqSteps:0] chain;
+  logic [SeqSteps:0] chain_alive;
+  logic [SeqSteps:0] chain_taken;
+  logic [SeqSteps:0] chain_advance;
+  logic [SeqSteps:0] chain_last;
+  logic [SeqSteps:0] chain_trigger;
+  logic [SeqSteps:0][StateW-1:0] chain_state;  // state in which the step is taken
+
+  step_t step_start;
 
   always_comb begin
-    table_pad = '0;
-    for (int s = 0; s < NUM_STATES; s++) begin
-      for (int r = 0; r < SPC; r++) begin
-        table_pad[s][r] = table_a_q[s][r];
+    logic [SPC-1:0] entry;
+    loop_run = 1'b0;
+    loop_rearm = 1'b0;
+    entry = '0;
+    unique case (arm_q)
+      ARM_ARMED: begin
+        loop_run = 1'b1;
+        entry[0] = 1'b1;
       end
+      ARM_HOLDOFF: begin
+        loop_run = hold_exit;
+        loop_rearm = hold_exit;
+        entry = hold_exit_hot;
+      end
+      default: ;
+    endcase
+    if (arm_q == ARM_ARMED && !fresh_q) begin
+      step_start = first_step;
+    end else begin
+      step_start = lookup(state_q, entry);
     end
   end
 
-  function automatic entry_t lookup(input logic [StateW-1:0] state,
-                                    input logic [EntryPosW-1:0] entry_pos);
-    if (entry_pos < EntryPosW'(SPC)) begin
-      lookup = table_pad[state][entry_pos[PosW-1:0]];
-    end else begin
-      lookup = '0;
-    end
-  endfunction
+  assign chain[0] = step_start;
+  assign chain_alive[0] = loop_run;
+  assign chain_state[0] = state_q;
 
+  // A re-arm is the first taken branch of its word, so the table steps start one later.
+  logic [SeqSteps:0] chain_overrun;
+
+  for (genvar i = 0; i <= SeqSteps; i++) begin : g_chain
+    logic room;
+
+    if (i > 0) begin : g_lookup
+      assign chain[i] = lookup(chain[i-1].next, {chain[i-1].at[SPC-2:0], 1'b0});
+      assign chain_alive[i] = chain_advance[i-1];
+      assign chain_state[i] = chain[i-1].next;
+    end
+
+    assign room = loop_rearm ? (i < SeqSteps - 1) : (i < SeqSteps);
+    assign chain_taken[i] = chain_alive[i] && chain[i].valid && room;
+    assign chain_trigger[i] = chain_taken[i] && chain[i].trigger;
+    assign chain_advance[i] = chain_taken[i] && !chain[i].trigger;
+    assign chain_overrun[i] = chain_alive[i] && chain[i].valid && !room;
+
+    if (i < SeqSteps) begin : g_more
+      assign chain_last[i] = chain_advance[i] && !chain_advance[i+1];
+    end else begin : g_end
+      assign chain_last[i] = chain_advance[i];
+    end
+  end
+
+  logic loop_overrun;
+  assign loop_overrun = |chain_overrun;
+
+  // Loop results
   logic loop_trigger;
-  logic [EntryPosW-1:0] loop_trig_after;
+  logic [SPC-1:0] loop_trig_at;
   logic [PosW-1:0] loop_trig_pos;
   logic [StateW-1:0] loop_trig_state;
   logic loop_src_timer;
   logic [CondW-1:0] loop_src_index;
-  logic loop_rearm;
   logic loop_entered;
-  logic [EntryPosW-1:0] loop_entry_pos;
   logic [StateW-1:0] loop_state;
-  logic loop_overrun;
-  logic [StepW-1:0] loop_steps;
-  logic [StepW-1:0] loop_triggers;
 
   always_comb begin
-    logic running;
-    entry_t step;
-    logic step_timer;
-    logic [CondW-1:0] step_index;
-
-    running = 1'b1;
-    loop_trigger = 1'b0;
-    loop_trig_after = '0;
+    loop_trigger = |chain_trigger;
+    loop_trig_at = '0;
     loop_trig_state = '0;
     loop_src_timer = 1'b0;
     loop_src_index = '0;
-    loop_rearm = 1'b0;
-    loop_entered = 1'b0;
-    loop_entry_pos = '0;
     loop_state = state_q;
-    loop_overrun = 1'b0;
-    loop_steps = '0;
-    loop_triggers = '0;
-    step = '0;
-    step_timer = 1'b0;
-    step_index = '0;
-
-    // Step 1
-    unique case (arm_q)
-      ARM_ARMED: begin
-        if (fresh_q) begin
-          step = lookup(state_q, '0);
-          step_index = step.src_cond;
-        end else begin
-          step.valid = first_valid;
-          step.after = first_after;
-          step.trigger = first_trigger;
-          step.next = first_next;
-          step_timer = first_src_timer;
-          step_index = first_src_index;
-        end
-      end
-      ARM_HOLDOFF: begin
-        running = 1'b0;
-        if (hold_exit) begin
-          running = 1'b1;
-          loop_rearm = 1'b1;
-          loop_steps = StepW'(1);
-          loop_state = '0;
-          loop_entered = 1'b1;
-          loop_entry_pos = EntryPosW'(hold_exit_pos);
-          step = lookup('0, EntryPosW'(hold_exit_pos));
-          step_index = step.src_cond;
-        end
-      end
-      default: running = 1'b0;
-    endcase
-
-    // Steps up to SeqSteps, then the overrun probe
-    for (int i = 0; i < SeqSteps; i++) begin
-      if (running && step.valid) begin
-        if (loop_steps == StepW'(SeqSteps)) begin
-          loop_overrun = 1'b1;
-          running = 1'b0;
-        end else begin
-          loop_steps = loop_steps + StepW'(1);
-          if (step.trigger) begin
-            loop_trigger = 1'b1;
-            loop_triggers = loop_triggers + StepW'(1);
-            loop_trig_after = step.after;
-            loop_trig_state = loop_state;
-            loop_src_timer = step_timer;
-            loop_src_index = step_index;
-            running = 1'b0;
-          end else begin
-            loop_state = step.next;
-            loop_entered = 1'b1;
-            loop_entry_pos = step.after;
-            step = lookup(loop_state, loop_entry_pos);
-            step_timer = 1'b0;
-            step_index = step.src_cond;
-          end
-        end
-      end else begin
-        running = 1'b0;
+    for (int i = 0; i <= SeqSteps; i++) begin
+      loop_trig_at = loop_trig_at | (chain[i].at & {SPC{chain_trigger[i]}});
+      loop_trig_state = loop_trig_state | (chain_state[i] & {StateW{chain_trigger[i]}});
+      loop_src_timer = loop_src_timer | (chain[i].src_timer & chain_trigger[i]);
+      loop_src_index = loop_src_index | (chain[i].src_index & {CondW{chain_trigger[i]}});
+    end
+    if (|chain_advance) begin
+      loop_state = '0;
+      for (int i = 0; i <= SeqSteps; i++) begin
+        loop_state = loop_state | (chain[i].next & {StateW{chain_last[i]}});
       end
     end
-    if (running && step.valid && (loop_steps == StepW'(SeqSteps))) begin
-      loop_overrun = 1'b1;
-    end
-  end
-
-  assign loop_trig_pos = PosW'(loop_trig_after - EntryPosW'(1));
-
-  // STAGE B: STATE AND WIDE REGISTER UPDATE
-
-  // Word totals and suffix counts
-  logic [NUM_COUNTERS-1:0][CntW-1:0] count_total;
-  logic [NUM_COUNTERS-1:0][CntW-1:0] count_suffix;  // firings at and after the entry position
-  logic [CntW-1:0] hold_total;
-  logic [CntW-1:0] hold_after_trigger;  // firings after the trigger position
-
-  always_comb begin
-    for (int k = 0; k < NUM_COUNTERS; k++) begin
-      count_total[k]  = count_prefix_a_q[k][SPC-1];
-      count_suffix[k] = count_total[k];
-      for (int r = 1; r <= SPC; r++) begin
-        if (loop_entered && (loop_entry_pos == EntryPosW'(r))) begin
-          count_suffix[k] = count_total[k] - count_prefix_a_q[k][r-1];
-        end
-      end
-    end
-    hold_total = hold_prefix_a_q[SPC-1];
-    hold_after_trigger = hold_total;
+    loop_entered  = (|chain_advance) || loop_rearm;
+    loop_trig_pos = '0;
     for (int p = 0; p < SPC; p++) begin
-      if (loop_trig_pos == PosW'(p)) hold_after_trigger = hold_total - hold_prefix_a_q[p];
+      loop_trig_pos = loop_trig_pos | (PosW'(p) & {PosW{loop_trig_at[p]}});
     end
   end
+
+  // STAGE B: SMALL VALUES FOR EVERY ENTRY OR TRIGGER POSITION
 
   function automatic logic [CntW-1:0] saturate_left(input logic [LimitW-1:0] remaining);
     saturate_left = (remaining > LimitW'(SPC)) ? LeftNone : CntW'(remaining);
@@ -411,32 +414,209 @@ module lvt_seq
     subtract_floor = (value > LimitW'(amount)) ? value - LimitW'(amount) : '0;
   endfunction
 
+  // Left count of limit - amount without a wide subtractor: a limit above 2 * SPC + 1 always
+  // leaves more than SPC.
+  localparam int unsigned SmallW = CntW + 2;
+
+  function automatic logic [CntW-1:0] left_after(input logic [LimitW-1:0] limit,
+                                                 input logic [CntW-1:0] amount);
+    logic [SmallW-1:0] low_limit;
+    logic [SmallW-1:0] diff;
+    low_limit = SmallW'(limit);
+    diff = low_limit - SmallW'(amount);
+    if (limit > LimitW'(2 * SPC + 1)) begin
+      left_after = LeftNone;
+    end else if (low_limit <= SmallW'(amount)) begin
+      left_after = '0;
+    end else if (diff > SmallW'(SPC)) begin
+      left_after = LeftNone;
+    end else begin
+      left_after = CntW'(diff);
+    end
+  endfunction
+
+  logic [NUM_COUNTERS-1:0][CntW-1:0] count_total;
+  logic [NUM_COUNTERS-1:0][SPC:0][CntW-1:0] count_suffix;  // firings at and after the entry
+  logic [NUM_COUNTERS-1:0][SPC:0][CntW-1:0] count_entry_left;
+  logic [CntW-1:0] hold_total;
+  logic [SPC-1:0][CntW-1:0] hold_after;  // firings after the trigger position
+  logic [SPC-1:0][CntW-1:0] hold_trig_left;
+
+  always_comb begin
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      count_total[k] = count_prefix_a_q[k][SPC-1];
+      for (int e = 0; e <= SPC; e++) begin
+        if (e == 0) begin
+          count_suffix[k][e] = count_total[k];
+        end else begin
+          count_suffix[k][e] = count_total[k] - count_prefix_a_q[k][e-1];
+        end
+        count_entry_left[k][e] = left_after(counter_cfg_i[k].limit, count_suffix[k][e]);
+      end
+    end
+    hold_total = hold_prefix_a_q[SPC-1];
+    for (int p = 0; p < SPC; p++) begin
+      hold_after[p] = hold_total - hold_prefix_a_q[p];
+      hold_trig_left[p] = left_after(holdoff_cfg_i.events, hold_after[p]);
+    end
+  end
+
+  // Timer and holdoff lengths less one word
+  logic [NUM_TIMERS-1:0][TimeW-1:0] timer_start;
+  logic [NUM_TIMERS-1:0][SPC:0] timer_entry_here;
+  logic [NUM_TIMERS-1:0][SPC:0][PosW-1:0] timer_entry_pos;
+  logic [TimeW-1:0] hold_start;
+  logic [SPC-1:0] hold_trig_here;
+  logic [SPC-1:0][PosW-1:0] hold_trig_pos;
+
+  always_comb begin
+    logic [EntryPosW:0] sum;
+    for (int t = 0; t < NUM_TIMERS; t++) begin
+      timer_start[t] = timer_cfg_i[t].length - SpcTime;
+      for (int e = 0; e <= SPC; e++) begin
+        sum = (EntryPosW + 1)'(timer_start[t]) + (EntryPosW + 1)'(e);
+        timer_entry_here[t][e] = (timer_start[t] < SpcTime) && (sum < (EntryPosW + 1)'(SPC));
+        timer_entry_pos[t][e] = PosW'(sum);
+      end
+    end
+    hold_start = (holdoff_cfg_i.by_events ? SpcTime : holdoff_cfg_i.length) - SpcTime;
+    for (int p = 0; p < SPC; p++) begin
+      sum = (EntryPosW + 1)'(hold_start) + (EntryPosW + 1)'(p);
+      hold_trig_here[p] = (hold_start < SpcTime) && (sum < (EntryPosW + 1)'(SPC));
+      hold_trig_pos[p] = PosW'(sum);
+    end
+  end
+
+  // Carried values, from registers only
+  logic [NUM_COUNTERS-1:0][LimitW-1:0] count_now;  // remaining at the start of the word
+  logic [NUM_COUNTERS-1:0][CntW-1:0] count_carry_left;
+  logic [NUM_TIMERS-1:0][TimeW-1:0] timer_now;  // samples from the word start to the timeout
+  logic [NUM_TIMERS-1:0] timer_carry_passed;
+  logic [NUM_TIMERS-1:0] timer_carry_here;
+  logic [NUM_TIMERS-1:0][PosW-1:0] timer_carry_pos;
+  logic [TimeW-1:0] hold_now;
+  logic hold_carry_passed;
+  logic hold_carry_here;
+  logic [PosW-1:0] hold_carry_pos;
+  logic [LimitW-1:0] hold_events_now;
+  logic [CntW-1:0] hold_carry_left;
+
+  always_comb begin
+    logic [TimeW-1:0] next_rem;
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      count_now[k] = subtract_floor(count_base_q[k], count_sub_q[k]);
+      count_carry_left[k] = saturate_left(subtract_floor(count_now[k], count_total[k]));
+    end
+    for (int t = 0; t < NUM_TIMERS; t++) begin
+      timer_now[t] = timer_rem_q[t] + TimeW'(timer_add_q[t]);
+      next_rem = timer_now[t] - SpcTime;
+      timer_carry_passed[t] = timer_passed_q[t] || (timer_now[t] < SpcTime);
+      timer_carry_here[t] = !timer_carry_passed[t] && (next_rem < SpcTime);
+      timer_carry_pos[t] = PosW'(next_rem);
+    end
+    hold_now = hold_rem_q + TimeW'(hold_add_q);
+    next_rem = hold_now - SpcTime;
+    hold_carry_passed = hold_passed_q || (hold_now < SpcTime);
+    hold_carry_here = !hold_carry_passed && (next_rem < SpcTime);
+    hold_carry_pos = PosW'(next_rem);
+    hold_events_now = subtract_floor(hold_events_q, hold_sub_q);
+    hold_carry_left = saturate_left(subtract_floor(hold_events_now, hold_total));
+  end
+
+  // Small values at the final entry and trigger positions
+  // Each step picks its own values as soon as its position is known, and the last step only
+  // selects among them. This keeps one AND-OR level off the end of the loop.
+  typedef struct packed {
+    logic [EntryPosW-1:0]              entry_pos;
+    logic [NUM_COUNTERS-1:0][CntW-1:0] count_sub;
+    logic [NUM_COUNTERS-1:0][CntW-1:0] count_left;
+    logic [NUM_TIMERS-1:0]             timer_here;
+    logic [NUM_TIMERS-1:0][PosW-1:0]   timer_pos;
+  } entry_small_t;
+
+  typedef struct packed {
+    logic [CntW-1:0] sub;
+    logic            here;
+    logic [PosW-1:0] pos;
+    logic [CntW-1:0] left;
+  } hold_small_t;
+
+  function automatic entry_small_t pick_entry(input logic [SPC:0] hot);
+    pick_entry = '0;
+    for (int e = 0; e <= SPC; e++) begin
+      pick_entry.entry_pos = pick_entry.entry_pos | (EntryPosW'(e) & {EntryPosW{hot[e]}});
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        pick_entry.count_sub[k] = pick_entry.count_sub[k] | (count_suffix[k][e] & {CntW{hot[e]}});
+        pick_entry.count_left[k] = pick_entry.count_left[k]
+            | (count_entry_left[k][e] & {CntW{hot[e]}});
+      end
+      for (int t = 0; t < NUM_TIMERS; t++) begin
+        pick_entry.timer_here[t] = pick_entry.timer_here[t] | (timer_entry_here[t][e] & hot[e]);
+        pick_entry.timer_pos[t] = pick_entry.timer_pos[t]
+            | (timer_entry_pos[t][e] & {PosW{hot[e]}});
+      end
+    end
+  endfunction
+
+  function automatic hold_small_t pick_hold(input logic [SPC-1:0] hot);
+    pick_hold = '0;
+    for (int p = 0; p < SPC; p++) begin
+      pick_hold.sub  = pick_hold.sub | (hold_after[p] & {CntW{hot[p]}});
+      pick_hold.here = pick_hold.here | (hold_trig_here[p] & hot[p]);
+      pick_hold.pos  = pick_hold.pos | (hold_trig_pos[p] & {PosW{hot[p]}});
+      pick_hold.left = pick_hold.left | (hold_trig_left[p] & {CntW{hot[p]}});
+    end
+  endfunction
+
+  entry_small_t [SeqSteps:0] step_entry;
+  hold_small_t [SeqSteps:0] step_hold;
+  entry_small_t entry_small;
+  hold_small_t trig_hold;
+
+  for (genvar i = 0; i <= SeqSteps; i++) begin : g_pick
+    assign step_entry[i] = pick_entry({chain[i].at, 1'b0});
+    assign step_hold[i]  = pick_hold(chain[i].at);
+  end
+
+  always_comb begin
+    logic [SPC:0] base_hot;
+    base_hot = loop_rearm ? {1'b0, hold_exit_hot} : (SPC + 1)'(fresh_q);
+    entry_small = pick_entry(base_hot) & {$bits(entry_small_t) {!(|chain_advance)}};
+    trig_hold = '0;
+    for (int i = 0; i <= SeqSteps; i++) begin
+      entry_small = entry_small | (step_entry[i] & {$bits(entry_small_t) {chain_last[i]}});
+      trig_hold   = trig_hold | (step_hold[i] & {$bits(hold_small_t) {chain_trigger[i]}});
+    end
+  end
+
+  // STAGE B: STATE AND REGISTER UPDATE
+
   always_comb begin
     logic armed_after;
     logic entry_based;
-    logic [EntryPosW-1:0] entry_pos;
-    logic [TimeW-1:0] hold_base;
 
     arm_d = arm_q;
     state_d = state_q;
     fresh_d = fresh_q;
-    count_rem_d = count_rem_q;
+    count_base_d = count_base_q;
+    count_sub_d = count_sub_q;
     count_left_d = count_left_q;
     timer_rem_d = timer_rem_q;
+    timer_add_d = timer_add_q;
     timer_passed_d = timer_passed_q;
     timer_here_d = timer_here_q;
     timer_pos_d = timer_pos_q;
     hold_rem_d = hold_rem_q;
+    hold_add_d = hold_add_q;
     hold_passed_d = hold_passed_q;
     hold_here_d = hold_here_q;
     hold_pos_d = hold_pos_q;
     hold_events_d = hold_events_q;
+    hold_sub_d = hold_sub_q;
     hold_left_d = hold_left_q;
 
     armed_after = 1'b0;
     entry_based = loop_entered || fresh_q;
-    entry_pos = loop_entered ? loop_entry_pos : '0;
-    hold_base = holdoff_cfg_i.by_events ? SpcTime : holdoff_cfg_i.length;
 
     if (disarm_i) begin
       arm_d   = ARM_DISARMED;
@@ -451,18 +631,28 @@ module lvt_seq
         arm_d = single_shot_i ? ARM_DONE : ARM_HOLDOFF;
         state_d = '0;
         fresh_d = 1'b0;
-        hold_rem_d = hold_base - SpcTime + TimeW'(loop_trig_pos);
+        hold_rem_d = hold_start;
+        hold_add_d = loop_trig_pos;
         hold_passed_d = 1'b0;
-        hold_events_d = subtract_floor(holdoff_cfg_i.events, hold_after_trigger);
+        hold_events_d = holdoff_cfg_i.events;
+        hold_sub_d = trig_hold.sub;
+        hold_here_d = trig_hold.here;
+        hold_pos_d = trig_hold.pos;
+        hold_left_d = trig_hold.left;
       end else if (arm_q == ARM_ARMED || loop_rearm) begin
         armed_after = 1'b1;
         arm_d = ARM_ARMED;
         state_d = loop_state;
         fresh_d = loop_overrun;
       end else if (arm_q == ARM_HOLDOFF) begin
-        hold_passed_d = hold_passed_q || (hold_rem_q < SpcTime);
-        hold_rem_d = (hold_rem_q < SpcTime) ? '0 : hold_rem_q - SpcTime;
-        hold_events_d = subtract_floor(hold_events_q, hold_total);
+        hold_rem_d = hold_now - SpcTime;
+        hold_add_d = '0;
+        hold_passed_d = hold_carry_passed;
+        hold_here_d = hold_carry_here;
+        hold_pos_d = hold_carry_pos;
+        hold_events_d = hold_events_now;
+        hold_sub_d = hold_total;
+        hold_left_d = hold_carry_left;
       end
     end
 
@@ -470,33 +660,31 @@ module lvt_seq
     if (armed_after) begin
       for (int k = 0; k < NUM_COUNTERS; k++) begin
         if (entry_based) begin
-          count_rem_d[k] = subtract_floor(counter_cfg_i[k].limit, count_suffix[k]);
+          count_base_d[k] = counter_cfg_i[k].limit;
+          count_sub_d[k]  = entry_small.count_sub[k];
+          count_left_d[k] = entry_small.count_left[k];
         end else begin
-          count_rem_d[k] = subtract_floor(count_rem_q[k], count_total[k]);
+          count_base_d[k] = count_now[k];
+          count_sub_d[k]  = count_total[k];
+          count_left_d[k] = count_carry_left[k];
         end
       end
       for (int t = 0; t < NUM_TIMERS; t++) begin
         if (entry_based) begin
-          timer_rem_d[t] = timer_cfg_i[t].length - SpcTime + TimeW'(entry_pos);
+          timer_rem_d[t] = timer_start[t];
+          timer_add_d[t] = entry_small.entry_pos;
           timer_passed_d[t] = 1'b0;
+          timer_here_d[t] = entry_small.timer_here[t];
+          timer_pos_d[t] = entry_small.timer_pos[t];
         end else begin
-          timer_passed_d[t] = timer_passed_q[t] || (timer_rem_q[t] < SpcTime);
-          timer_rem_d[t] = (timer_rem_q[t] < SpcTime) ? '0 : timer_rem_q[t] - SpcTime;
+          timer_rem_d[t] = timer_now[t] - SpcTime;
+          timer_add_d[t] = '0;
+          timer_passed_d[t] = timer_carry_passed[t];
+          timer_here_d[t] = timer_carry_here[t];
+          timer_pos_d[t] = timer_carry_pos[t];
         end
       end
     end
-
-    // Small values for the next word
-    for (int k = 0; k < NUM_COUNTERS; k++) begin
-      count_left_d[k] = saturate_left(count_rem_d[k]);
-    end
-    for (int t = 0; t < NUM_TIMERS; t++) begin
-      timer_here_d[t] = !timer_passed_d[t] && (timer_rem_d[t] < SpcTime);
-      timer_pos_d[t]  = PosW'(timer_rem_d[t]);
-    end
-    hold_here_d = !hold_passed_d && (hold_rem_d < SpcTime);
-    hold_pos_d  = PosW'(hold_rem_d);
-    hold_left_d = saturate_left(hold_events_d);
   end
 
   // Record source
@@ -506,18 +694,28 @@ module lvt_seq
   field_id_e trig_field_d;
 
   always_comb begin
+    logic [CondSlots-1:0][SourceW-1:0] source_at;
+    logic [CondSlots-1:0][ FieldW-1:0] field_at;
     source_pad = '0;
     field_pad  = {(CondSlots * SPC) {FIELD_NONE}};
     for (int c = 0; c < NUM_CONDITIONS; c++) begin
       source_pad[c] = source_a_q[c];
       field_pad[c]  = field_a_q[c];
     end
+    source_at = '0;
+    field_at  = '0;
+    for (int c = 0; c < CondSlots; c++) begin
+      for (int p = 0; p < SPC; p++) begin
+        source_at[c] = source_at[c] | (source_pad[c][p] & {SourceW{loop_trig_at[p]}});
+        field_at[c]  = field_at[c] | (field_pad[c][p] & {FieldW{loop_trig_at[p]}});
+      end
+    end
     if (loop_src_timer) begin
       trig_source_d = SrcTimer0 + SourceW'(loop_src_index[0]);
       trig_field_d  = loop_src_index[0] ? TIMER1 : TIMER0;
     end else begin
-      trig_source_d = source_pad[loop_src_index][loop_trig_pos];
-      trig_field_d  = field_pad[loop_src_index][loop_trig_pos];
+      trig_source_d = source_at[loop_src_index];
+      trig_field_d  = field_id_e'(field_at[loop_src_index]);
     end
   end
 
@@ -527,17 +725,21 @@ module lvt_seq
       arm_q <= ARM_DISARMED;
       state_q <= '0;
       fresh_q <= 1'b0;
-      count_rem_q <= '0;
+      count_base_q <= '0;
+      count_sub_q <= '0;
       count_left_q <= '0;
       timer_rem_q <= '0;
+      timer_add_q <= '0;
       timer_passed_q <= '0;
       timer_here_q <= '0;
       timer_pos_q <= '0;
       hold_rem_q <= '0;
+      hold_add_q <= '0;
       hold_passed_q <= 1'b0;
       hold_here_q <= 1'b0;
       hold_pos_q <= '0;
       hold_events_q <= '0;
+      hold_sub_q <= '0;
       hold_left_q <= '0;
       tag_o <= '0;
       trigger_o <= 1'b0;
@@ -552,17 +754,21 @@ module lvt_seq
       arm_q <= arm_d;
       state_q <= state_d;
       fresh_q <= fresh_d;
-      count_rem_q <= count_rem_d;
+      count_base_q <= count_base_d;
+      count_sub_q <= count_sub_d;
       count_left_q <= count_left_d;
       timer_rem_q <= timer_rem_d;
+      timer_add_q <= timer_add_d;
       timer_passed_q <= timer_passed_d;
       timer_here_q <= timer_here_d;
       timer_pos_q <= timer_pos_d;
       hold_rem_q <= hold_rem_d;
+      hold_add_q <= hold_add_d;
       hold_passed_q <= hold_passed_d;
       hold_here_q <= hold_here_d;
       hold_pos_q <= hold_pos_d;
       hold_events_q <= hold_events_d;
+      hold_sub_q <= hold_sub_d;
       hold_left_q <= hold_left_d;
       tag_o <= tag_a_q;
       trigger_o <= word_ok && loop_trigger;
@@ -591,9 +797,10 @@ module lvt_seq
   end
   `LVT_ASSERT(PseudoStateHoldsZero, arm_q != ARM_ARMED |-> state_q == '0)
   `LVT_ASSERT(TriggerOnlyArmed, word_ok && loop_trigger |-> arm_q == ARM_ARMED || loop_rearm)
-  `LVT_ASSERT(OneTriggerPerWord, loop_triggers <= StepW'(1))
-  `LVT_ASSERT(StepsPerWord, loop_steps <= StepW'(SeqSteps))
-  `LVT_ASSERT(OverrunNeedsFullWord, loop_overrun |-> loop_steps == StepW'(SeqSteps))
+  `LVT_ASSERT(OneTriggerPerWord, $onehot0(chain_trigger))
+  `LVT_ASSERT(TriggerAtOnePosition, loop_trigger |-> $onehot(loop_trig_at))
+  `LVT_ASSERT(OneLastEntry, $onehot0(chain_last))
+  `LVT_ASSERT(OverrunNeedsFullWord, loop_overrun |-> chain_advance[SeqSteps-2])
   `LVT_ASSERT(TriggerWithValidTag, trigger_o |-> tag_o.valid)
   `LVT_ASSERT(NoResultAfterFlush, commit_i || disarm_i |=> !trigger_o && !rearm_o)
 

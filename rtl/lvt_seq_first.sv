@@ -23,7 +23,7 @@ module lvt_seq_first
     input logic [NUM_TIMERS-1:0][PosW-1:0] timer_pos_i,
     input logic [NUM_TIMERS-1:0] timer_passed_i,  // timeout fell in an earlier word
     output logic valid_o,
-    output logic [PosW:0] after_o,  // branch position + 1
+    output logic [SPC-1:0] at_o,  // branch position, one-hot
     output logic trigger_o,
     output logic [StateW-1:0] next_o,
     output logic src_timer_o,
@@ -116,45 +116,47 @@ module lvt_seq_first
   end
 
   // FIRST POSITION, LOWEST BRANCH
+  // A prefix OR finds the first position, so no chain runs through the positions.
+  function automatic logic [SPC-1:0] first_set(input logic [SPC-1:0] bits);
+    logic [SPC-1:0] seen;
+    seen = bits;
+    for (int shift = 1; shift < SPC; shift = shift * 2) begin
+      seen = seen | (seen << shift);
+    end
+    first_set = bits & ~(seen << 1);
+  endfunction
+
+  logic [SPC-1:0] any_take;
+  logic [NumBranches-1:0] taken_here;
+  logic [NumBranches-1:0] chosen;
+
   always_comb begin
-    logic found;
-    found = 1'b0;
-    valid_o = 1'b0;
-    after_o = '0;
+    any_take = '0;
+    for (int b = 0; b < NumBranches; b++) begin
+      any_take = any_take | take[b];
+    end
+    at_o = first_set(any_take);
+    for (int b = 0; b < NumBranches; b++) begin
+      taken_here[b] = |(take[b] & at_o);
+    end
+    chosen = taken_here & ~(taken_here - 1'b1);
+
+    valid_o = |any_take;
     trigger_o = 1'b0;
     next_o = '0;
     src_timer_o = 1'b0;
     src_index_o = '0;
-    for (int p = 0; p < SPC; p++) begin
-      for (int b = 0; b < NumBranches; b++) begin
-        if (take[b][p] && !found) begin
-          found = 1'b1;
-          valid_o = 1'b1;
-          after_o = (PosW + 1)'(p + 1);
-          trigger_o = branch[b].action == ACT_TRIGGER;
-          next_o = (branch[b].action == ACT_ADVANCE) ? branch[b].target : '0;
-          src_timer_o = branch[b].kind == BR_TIMEOUT;
-          src_index_o = (branch[b].kind == BR_COUNTER) ? count_cond[branch[b].index]
-              : branch[b].index;
-        end
-      end
+    for (int b = 0; b < NumBranches; b++) begin
+      trigger_o = trigger_o | (chosen[b] && (branch[b].action == ACT_TRIGGER));
+      next_o = next_o
+          | (branch[b].target & {StateW{chosen[b] && (branch[b].action == ACT_ADVANCE)}});
+      src_timer_o = src_timer_o | (chosen[b] && (branch[b].kind == BR_TIMEOUT));
+      src_index_o = src_index_o | (((branch[b].kind == BR_COUNTER) ? count_cond[branch[b].index]
+          : branch[b].index) & {CondW{chosen[b]}});
     end
   end
 
-  logic [NumBranches-1:0] taken_here;
-
-  always_comb begin
-    taken_here = '0;
-    for (int p = 0; p < SPC; p++) begin
-      if (after_o == (PosW + 1)'(p + 1)) begin
-        for (int b = 0; b < NumBranches; b++) begin
-          taken_here[b] = take[b][p];
-        end
-      end
-    end
-  end
-
-  `LVT_ASSERT(FirstStepIsTaken, valid_o |-> |taken_here)
+  `LVT_ASSERT(FirstStepIsTaken, valid_o |-> $onehot(at_o) && $onehot(chosen))
   `LVT_ASSERT(NoStepWithoutTake, !valid_o |-> take == '0)
 
 endmodule

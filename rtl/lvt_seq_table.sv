@@ -8,8 +8,8 @@ module lvt_seq_table
     parameter int unsigned NUM_CONDITIONS = 8,
     parameter int unsigned SPC = 16,
     localparam int unsigned CntW = $clog2(SPC + 2),
-    localparam int unsigned EntryPosW = PosW + 1,
-    localparam int unsigned EntryW = 1 + EntryPosW + 1 + StateW + CondW
+    localparam int unsigned TargetW = (StateW > CondW) ? StateW : CondW,
+    localparam int unsigned EntryW = 1 + PosW + 1 + TargetW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,18 +27,18 @@ module lvt_seq_table
   localparam int unsigned CondSlots = 2 ** CondW;
   localparam int unsigned TimerSlots = 2;
 
+  // A trigger entry carries its source condition in the target field, because only an
+  // advance needs the next state.
   typedef struct packed {
-    logic                 valid;
-    logic [EntryPosW-1:0] after;     // position after the branch, where the next state starts
-    logic                 trigger;
-    logic [StateW-1:0]    next;
-    logic [CondW-1:0]     src_cond;
+    logic               valid;
+    logic [PosW-1:0]    pos;
+    logic               trigger;
+    logic [TargetW-1:0] target;
   } entry_t;
 
   // PADDED VIEWS
   logic [CondSlots-1:0][SPC-1:0] fire_pad;
   logic [CondSlots-1:0][StateW-1:0] counter_state_pad;
-  logic [CondSlots-1:0] counter_valid_pad;
   logic [CondSlots-1:0][CondW-1:0] counter_cond_pad;
   logic [NUM_COUNTERS-1:0] limit_fits;
   logic [NUM_COUNTERS-1:0][CntW-1:0] limit_small;
@@ -48,7 +48,6 @@ module lvt_seq_table
   always_comb begin
     fire_pad = '0;
     counter_state_pad = '0;
-    counter_valid_pad = '0;
     counter_cond_pad = '0;
     timer_state_pad = '0;
     timer_valid_pad = '0;
@@ -57,7 +56,6 @@ module lvt_seq_table
     end
     for (int k = 0; k < NUM_COUNTERS; k++) begin
       counter_state_pad[k] = counter_cfg_i[k].state;
-      counter_valid_pad[k] = 1'b1;
       counter_cond_pad[k] = counter_cfg_i[k].cond;
       limit_fits[k] = counter_cfg_i[k].limit <= LimitW'(SPC);
       limit_small[k] = CntW'(counter_cfg_i[k].limit);
@@ -69,8 +67,11 @@ module lvt_seq_table
   end
 
   // COUNTER HITS PER ENTRY POSITION
-  // A counter entered at r reaches its limit at the firing p with count(r..p) == limit.
+  // A counter entered at r reaches its limit at the firing p with count(r..p) == limit, so
+  // each entry position has at most one hit.
   logic [NUM_COUNTERS-1:0][SPC-1:0][SPC-1:0] hit;  // [counter][entry][position]
+  logic [NUM_COUNTERS-1:0][SPC-1:0] hit_valid;
+  logic [NUM_COUNTERS-1:0][SPC-1:0][PosW-1:0] hit_pos;
 
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_hit_counter
     for (genvar r = 0; r < SPC; r++) begin : g_hit_entry
@@ -90,21 +91,22 @@ module lvt_seq_table
               && ((CntW + 1)'(count_prefix_i[k][p]) == target);
         end
       end
-    end
-  end
 
-  logic [CondSlots-1:0][SPC-1:0][SPC-1:0] hit_pad;
+      always_comb begin
+        hit_pos[k][r] = '0;
+        for (int p = 0; p < SPC; p++) begin
+          hit_pos[k][r] = hit_pos[k][r] | (PosW'(p) & {PosW{hit[k][r][p]}});
+        end
+      end
 
-  always_comb begin
-    hit_pad = '0;
-    for (int k = 0; k < NUM_COUNTERS; k++) begin
-      hit_pad[k] = hit[k];
+      assign hit_valid[k][r] = |hit[k][r];
     end
   end
 
   // FIRST TAKEN BRANCH
   // Inside the entry word a timer never reaches its timeout, so WITHIN holds and AFTER and
-  // TIMEOUT never do. The first position is found with a prefix OR rather than a position chain.
+  // TIMEOUT never do. Condition branches are merged per state before the entry positions
+  // fan out, and counter hits join per counter, so the per-entry work stays one 16-bit map.
   entry_t [NUM_STATES-1:0][SPC-1:0] entry;
 
   function automatic logic [SPC-1:0] first_set(input logic [SPC-1:0] bits);
@@ -116,72 +118,85 @@ module lvt_seq_table
     first_set = bits & ~(seen << 1);
   endfunction
 
-  // The table holds p + 1 so that the loop chains lookups without an adder.
-  function automatic logic [EntryPosW-1:0] encode_after(input logic [SPC-1:0] one_hot);
-    encode_after = '0;
-    for (int p = 0; p < SPC; p++) begin
-      if (one_hot[p]) encode_after = encode_after | EntryPosW'(p + 1);
-    end
-  endfunction
-
   for (genvar s = 0; s < NUM_STATES; s++) begin : g_state
-    logic [NumBranches-1:0] branch_static;
-    logic [NumBranches-1:0] branch_counter;
-    logic [NumBranches-1:0][SPC-1:0] branch_fire;
+    logic [NumBranches-1:0][SPC-1:0] cond_fire;  // condition branches only
+    logic [NUM_COUNTERS-1:0][NumBranches-1:0] counter_use;  // branches that count on k
+    logic [NUM_COUNTERS-1:0] counter_any;
+    logic [SPC-1:0] cond_any;
+    logic [NumBranches-1:0][TargetW-1:0] branch_target;
 
     always_comb begin
+      cond_any = '0;
+      counter_use = '0;
       for (int b = 0; b < NumBranches; b++) begin
         logic [0:0] timer;
         logic [CondW-1:0] index;
-        logic window_ok;
+        logic usable;
         timer = branch_cfg_i[s][b].window_timer;
         index = branch_cfg_i[s][b].index;
         unique case (branch_cfg_i[s][b].window)
-          WIN_NONE: window_ok = 1'b1;
-          WIN_WITHIN: window_ok = timer_valid_pad[timer] && (timer_state_pad[timer] == StateW'(s));
-          default: window_ok = 1'b0;
+          WIN_NONE: usable = branch_cfg_i[s][b].enable;
+          WIN_WITHIN:
+          usable = branch_cfg_i[s][b].enable && timer_valid_pad[timer]
+              && (timer_state_pad[timer] == StateW'(s));
+          default: usable = 1'b0;
         endcase
-        branch_static[b] = branch_cfg_i[s][b].enable && window_ok
-            && (branch_cfg_i[s][b].kind inside {BR_COND, BR_COUNTER});
-        branch_counter[b] = (branch_cfg_i[s][b].kind == BR_COUNTER) && counter_valid_pad[index]
-            && (counter_state_pad[index] == StateW'(s));
-        branch_fire[b] = (branch_cfg_i[s][b].kind == BR_COND) ? fire_pad[index] : '0;
+        cond_fire[b] = (usable && (branch_cfg_i[s][b].kind == BR_COND)) ? fire_pad[index] : '0;
+        cond_any = cond_any | cond_fire[b];
+        for (int k = 0; k < NUM_COUNTERS; k++) begin
+          counter_use[k][b] = usable && (branch_cfg_i[s][b].kind == BR_COUNTER)
+              && (index == CondW'(k)) && (counter_state_pad[k] == StateW'(s));
+        end
+        unique case (branch_cfg_i[s][b].action)
+          ACT_TRIGGER:
+          branch_target[b] = (branch_cfg_i[s][b].kind == BR_COUNTER) ?
+              TargetW'(counter_cond_pad[index]) : TargetW'(index);
+          ACT_ADVANCE: branch_target[b] = TargetW'(branch_cfg_i[s][b].target);
+          default: branch_target[b] = '0;
+        endcase
+      end
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        counter_any[k] = |counter_use[k];
       end
     end
 
     for (genvar r = 0; r < SPC; r++) begin : g_entry
       localparam logic [SPC-1:0] FromEntry = ~SPC'(0) << r;
-      logic [NumBranches-1:0][SPC-1:0] take;
       logic [SPC-1:0] any_take;
       logic [SPC-1:0] first;
-      logic [NumBranches-1:0] hit_first;
+      logic [PosW-1:0] first_pos;
+      logic [NumBranches-1:0] branch_here;
+      logic counter_here;
       logic [NumBranches-1:0] chosen;
       entry_t result;
 
       always_comb begin
-        any_take = '0;
-        for (int b = 0; b < NumBranches; b++) begin
-          take[b] = branch_static[b] ? (branch_fire[b]
-              | (branch_counter[b] ? hit_pad[branch_cfg_i[s][b].index][r] : '0)) & FromEntry : '0;
-          any_take = any_take | take[b];
+        any_take = cond_any & FromEntry;
+        for (int k = 0; k < NUM_COUNTERS; k++) begin
+          any_take = any_take | (hit[k][r] & {SPC{counter_any[k]}});
         end
         first = first_set(any_take);
-        for (int b = 0; b < NumBranches; b++) begin
-          hit_first[b] = |(take[b] & first);
+        first_pos = '0;
+        for (int p = 0; p < SPC; p++) begin
+          first_pos = first_pos | (PosW'(p) & {PosW{first[p]}});
         end
-        chosen = hit_first & ~(hit_first - 1'b1);
+
+        for (int b = 0; b < NumBranches; b++) begin
+          branch_here[b] = |(cond_fire[b] & first);
+        end
+        for (int k = 0; k < NUM_COUNTERS; k++) begin
+          counter_here = counter_any[k] && hit_valid[k][r] && (hit_pos[k][r] == first_pos);
+          branch_here  = branch_here | (counter_use[k] & {NumBranches{counter_here}});
+        end
+        chosen = branch_here & ~(branch_here - 1'b1);
 
         result = '0;
         result.valid = |any_take;
-        result.after = encode_after(first);
+        result.pos = first_pos;
         for (int b = 0; b < NumBranches; b++) begin
-          if (chosen[b]) begin
-            result.trigger = branch_cfg_i[s][b].action == ACT_TRIGGER;
-            result.next = (branch_cfg_i[s][b].action == ACT_ADVANCE) ?
-                branch_cfg_i[s][b].target : '0;
-            result.src_cond = (branch_cfg_i[s][b].kind == BR_COUNTER) ?
-                counter_cond_pad[branch_cfg_i[s][b].index] : branch_cfg_i[s][b].index;
-          end
+          result.trigger = result.trigger
+              | (chosen[b] && (branch_cfg_i[s][b].action == ACT_TRIGGER));
+          result.target = result.target | (branch_target[b] & {TargetW{chosen[b]}});
         end
       end
 
@@ -198,7 +213,7 @@ module lvt_seq_table
     for (int s = 0; s < NUM_STATES; s++) begin
       entry_order_ok[s] = 1'b1;
       for (int r = 0; r < SPC; r++) begin
-        if (entry[s][r].valid && (entry[s][r].after <= EntryPosW'(r))) entry_order_ok[s] = 1'b0;
+        if (entry[s][r].valid && (entry[s][r].pos < PosW'(r))) entry_order_ok[s] = 1'b0;
       end
     end
   end

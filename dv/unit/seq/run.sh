@@ -3,6 +3,7 @@
 set -u
 cd "$(dirname "$0")/../../.."
 
+build_root="${1:-build}"
 seeds="1 2 3"
 configs=150
 words=300
@@ -14,7 +15,7 @@ for build in large small; do
     large) params="-GNUM_SLOTS=4 -GSPC=16 -GNUM_STATES=8 -GNUM_COUNTERS=4 -GNUM_TIMERS=2 -GNUM_CONDITIONS=8" ;;
     small) params="-GNUM_SLOTS=2 -GSPC=8 -GNUM_STATES=4 -GNUM_COUNTERS=2 -GNUM_TIMERS=1 -GNUM_CONDITIONS=4" ;;
   esac
-  dir="build/seq-$build"
+  dir="$build_root/seq-$build"
   mkdir -p "$dir"
   # Unrolling the table loops makes a C++ model that takes minutes to compile, so keep them rolled.
   if ! verilator --binary --timing --assert -j 2 -Wno-fatal --unroll-count 4 \
