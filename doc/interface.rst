@@ -305,7 +305,7 @@ before lanes. The level is kept across words.
 Qualifiers
 ----------
 
-Not built yet. Two qualifiers work on the filtered channels (before line
+Two qualifiers work on the filtered channels (before line
 inversion), each set up as setup/hold or pulse width. A qualifier reports at
 most one event per word, the earliest, and later events in the same word are
 lost.
@@ -587,14 +587,34 @@ Id     Name                 Kind    Meaning
 62-63  TIMER0, TIMER1       source  timer timeouts
 =====  ===================  ======  =====================================
 
+Self-test
+---------
+
+Not built yet. The rules below are fixed so that the design, the model and
+the tests follow them when it is built.
+
+- A session runs the three phases of the concurrent BIST scheme in
+  "Estimating Test Cost During Data Path and Controller Synthesis with Low
+  Power Overhead" (Section 3): generators are set to a nonzero seed and
+  compressors to a known state, the session runs for a counted length, and
+  the signatures are shifted out into registers that software reads.
+- At the start of a session every slot, comparator, condition, sequencer and
+  pipeline register is set to a fixed state, so the signatures do not depend
+  on earlier traffic.
+- During a session the self-test controller makes its own word valid on every
+  clock and ``sample_valid_i`` is ignored, so the signatures do not depend on
+  input bubbles.
+- ``trigger_o``, ``record_o`` and ``irq_o`` are held off during a session, and
+  ARM or DISARM writes answer ``pslverr_o``.
+
 Limits
 ------
 
 - A qualifier reports one event per word.
 - A slot reports 2 markers per word.
 - The sequencer takes 4 branches per word (see Steps per word).
-- I2C, LIN, CAN, qualifiers, event holdoff, counters and timers beyond those
-  listed as built in the README are not available yet.
+- I2C, LIN and CAN bit recovery and the self-test are not built yet, so a slot
+  set to I2C, LIN or CAN decodes nothing.
 
 Unit interfaces
 ---------------

@@ -42,12 +42,14 @@ $(RUN_DIR)/%.result:
 	  && grep -q "^PASS $$name" $$log; then result=PASS; else result=FAIL; fi; \
 	printf '%s %-20s %-6s seed %-5s %4ss  %s\n' $$result $$name $$build $$seed \
 	  $$(( $$(date +%s) - start )) $$log; \
+	grep -h '^METRIC' $$log > $(RUN_DIR)/$*.metric || true; \
 	echo $$result > $@
 
 run-list:
-	@rm -rf $(RUN_DIR)/*.result
+	@rm -rf $(RUN_DIR)/*.result $(RUN_DIR)/*.metric
 	@$(MAKE) --no-print-directory -f dv/dv.mk -j $(JOBS) -k LIST=$(LIST) RUN_DIR=$(RUN_DIR) \
 	  $(foreach n,$(shell seq 1 $(call list_lines,$(LIST))),$(RUN_DIR)/$(n).result) || true
+	@cat $(RUN_DIR)/*.metric 2>/dev/null || true
 	@passed=$$(cat $(RUN_DIR)/*.result 2>/dev/null | grep -c PASS); \
 	failed=$$(( $(call list_lines,$(LIST)) - passed )); \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -425,10 +425,37 @@ package lvt_tb_pkg;
     int unsigned holdoff_length_lo;
     int unsigned holdoff_length_hi;
 
+    // Counters, timers, event holdoff and qualifiers, written only with seq_extras
+    bit seq_extras;
+    int unsigned counter_state[MaxCounters];
+    int unsigned counter_cond[MaxCounters];
+    int unsigned counter_limit[MaxCounters];
+    int unsigned timer_state[MaxTimers];
+    longint unsigned timer_length[MaxTimers];
+    bit holdoff_by_events;
+    int unsigned holdoff_cond;
+    int unsigned holdoff_events;
+    qual_cfg_t qual[NumQualifiers];
+    bit qual_driven[NumQualifiers];  // a generator owns the qualifier channels
+    int unsigned qual_data_channel[NumQualifiers];
+
     function new(lvt_build_t build);
       this.build = build;
       for (int s = 0; s < MaxSlots; s++) begin
         slots[s] = new();
+      end
+      for (int k = 0; k < MaxCounters; k++) begin
+        counter_state[k] = 0;
+        counter_cond[k]  = 0;
+        counter_limit[k] = 1;
+      end
+      for (int k = 0; k < MaxTimers; k++) begin
+        timer_state[k]  = 0;
+        timer_length[k] = 16;
+      end
+      holdoff_events = 1;
+      for (int q = 0; q < NumQualifiers; q++) begin
+        qual[q] = '0;
       end
     endfunction
 
@@ -722,6 +749,259 @@ package lvt_tb_pkg;
       holdoff_length_hi = 0;
     endfunction
 
+    // SEQUENCER DRAW
+    // Short limits, windows and holdoffs, so that every limit, timeout and
+    // re-arm path is taken many times per configuration.
+    function void finish_sequence();
+      seq_extras = 1;
+      allocate_channels();
+      draw_qualifiers();
+      draw_glitch();
+      draw_comparators();
+      draw_conditions();
+      add_qualifier_leaves();
+      draw_sequence();
+    endfunction
+
+    function void draw_qualifiers();
+      int unsigned spare[$];
+      int unsigned roll;
+      int unsigned clock_channel;
+      int unsigned data_channel;
+      for (int unsigned ch = 0; ch < build.num_channels; ch++) begin
+        if (!channel_used[ch]) spare.push_back(ch);
+      end
+      spare.shuffle();
+      for (int unsigned q = 0; q < NumQualifiers; q++) begin
+        qual[q] = '0;
+        qual_driven[q] = 0;
+        roll = pick(0, 9);
+        if (roll < 2) continue;
+        if (roll < 6) begin
+          qual[q].kind = QUAL_SETUP_HOLD;
+          if (spare.size() >= 2) begin
+            clock_channel = spare.pop_front();
+            data_channel = spare.pop_front();
+            qual_driven[q] = 1;
+            channel_used[clock_channel] = 1;
+            channel_used[data_channel] = 1;
+          end else begin
+            clock_channel = pick(0, build.num_channels - 1);
+            data_channel  = pick(0, build.num_channels - 1);
+          end
+          qual[q].clock_channel = ChanW'(clock_channel);
+          qual[q].clock_falling = chance(50);
+          qual[q].data_mask = MaxChannels'(1 << data_channel);
+          if (chance(25)) qual[q].data_mask[pick(0, build.num_channels-1)] = 1'b1;
+          qual[q].setup = MarginW'(pick(0, 12));
+          qual[q].hold = MarginW'(pick(0, 12));
+          qual_data_channel[q] = data_channel;
+        end else begin
+          qual[q].kind = QUAL_PULSE;
+          if (spare.size() >= 1) begin
+            data_channel = spare.pop_front();
+            qual_driven[q] = 1;
+            channel_used[data_channel] = 1;
+          end else begin
+            data_channel = pick(0, build.num_channels - 1);
+          end
+          qual[q].pulse_channel = ChanW'(data_channel);
+          qual[q].pulse_low = chance(50);
+          qual[q].pulse_mode = pulse_mode_e'(pick(0, 3));
+          qual[q].pulse_min = pick(1, 40);
+          qual[q].pulse_max = qual[q].pulse_min + pick(0, 40);
+          qual_data_channel[q] = data_channel;
+        end
+      end
+    endfunction
+
+    // Qualifiers join enabled conditions as leaves, and a condition may be
+    // made of qualifiers alone.
+    function void add_qualifier_leaves();
+      for (int unsigned k = 0; k < build.num_conditions; k++) begin
+        for (int unsigned q = 0; q < NumQualifiers; q++) begin
+          if (qual[q].kind == QUAL_OFF) continue;
+          if (chance(30)) cond[k].qual_mask[q] = 1'b1;
+        end
+        if (k > 0 && cond[k].qual_mask != '0 && chance(30)) begin
+          cond[k].slot_mask = '0;
+          cond[k].cmp_mask = '0;
+          cond[k].enable = 1;
+        end
+      end
+    endfunction
+
+    function int unsigned any_condition();
+      if (chance(90)) return enabled_condition();
+      return pick(0, build.num_conditions - 1);
+    endfunction
+
+    function int unsigned bound_counter(int unsigned state);
+      int unsigned candidates[$];
+      for (int unsigned k = 0; k < build.num_counters; k++) begin
+        if (counter_state[k] == state) candidates.push_back(k);
+      end
+      if (candidates.size() == 0 || chance(10)) return pick(0, build.num_counters - 1);
+      return candidates[pick(0, candidates.size()-1)];
+    endfunction
+
+    function int unsigned bound_timer(int unsigned state);
+      int unsigned candidates[$];
+      for (int unsigned k = 0; k < build.num_timers; k++) begin
+        if (timer_state[k] == state) candidates.push_back(k);
+      end
+      if (candidates.size() == 0 || chance(10)) return pick(0, build.num_timers - 1);
+      return candidates[pick(0, candidates.size()-1)];
+    endfunction
+
+    function branch_cfg_t random_branch(int unsigned state, int unsigned used);
+      branch_cfg_t entry;
+      int unsigned roll;
+      entry = idle_branch();
+      entry.enable = 1;
+      roll = pick(0, 9);
+      if (roll < 5) begin
+        entry.kind  = BR_COND;
+        entry.index = CondW'(any_condition());
+      end else if (roll < 8) begin
+        entry.kind  = BR_COUNTER;
+        entry.index = CondW'(bound_counter(state));
+      end else begin
+        entry.kind  = BR_TIMEOUT;
+        entry.index = CondW'(bound_timer(state));
+      end
+      roll = pick(0, 9);
+      entry.window = (roll < 6) ? WIN_NONE : ((roll < 8) ? WIN_WITHIN : WIN_AFTER);
+      entry.window_timer = 1'(bound_timer(state));
+      roll = pick(0, 99);
+      if (roll < 40) begin
+        entry.action = ACT_ADVANCE;
+        entry.target = StateW'(pick(0, used - 1));
+      end else if (roll < 75) begin
+        entry.action = ACT_TRIGGER;
+      end else begin
+        entry.action = ACT_RESTART;
+      end
+      return entry;
+    endfunction
+
+    function void draw_sequence();
+      int unsigned used;
+      int unsigned count;
+      bit triggers;
+      longint unsigned length;
+      used = pick(1, build.num_states);
+      num_states_used = used;
+      for (int unsigned k = 0; k < build.num_counters; k++) begin
+        counter_state[k] = pick(0, used - 1);
+        counter_cond[k]  = any_condition();
+        counter_limit[k] = pick(1, 5);
+      end
+      for (int unsigned k = 0; k < build.num_timers; k++) begin
+        timer_state[k]  = pick(0, used - 1);
+        timer_length[k] = chance(75) ? pick(build.spc, 300) : pick(301, 3000);
+      end
+      for (int unsigned st = 0; st < MaxStates; st++) begin
+        for (int unsigned b = 0; b < NumBranches; b++) begin
+          branch[st][b] = (st < build.num_states) ? idle_branch() : '0;
+        end
+      end
+      triggers = 0;
+      for (int unsigned st = 0; st < used; st++) begin
+        count = pick(1, NumBranches);
+        for (int unsigned b = 0; b < count; b++) begin
+          branch[st][b] = random_branch(st, used);
+          if (branch[st][b].action == ACT_TRIGGER) triggers = 1;
+        end
+      end
+      if (!triggers) branch[used-1][0].action = ACT_TRIGGER;
+      holdoff_by_events = chance(40);
+      holdoff_cond = any_condition();
+      holdoff_events = pick(1, 5);
+      length = chance(30) ? build.spc : pick(build.spc, 400);
+      holdoff_length_lo = length[31:0];
+      holdoff_length_hi = 0;
+      single_shot = chance(20);
+    endfunction
+
+    function string describe_sequence();
+      string text;
+      if (holdoff_by_events) begin
+        text = $sformatf(
+            "%0d states, holdoff of %0d events of condition %0d, single shot %0d",
+            num_states_used,
+            holdoff_events,
+            holdoff_cond,
+            single_shot
+        );
+      end else begin
+        text = $sformatf(
+            "%0d states, holdoff of %0d samples, single shot %0d",
+            num_states_used,
+            holdoff_length_lo,
+            single_shot
+        );
+      end
+      for (int unsigned st = 0; st < num_states_used; st++) begin
+        for (int unsigned b = 0; b < NumBranches; b++) begin
+          if (!branch[st][b].enable) continue;
+          text = {
+            text,
+            $sformatf(
+                "; s%0d.b%0d %s %0d window %0d timer %0d %s%s",
+                st,
+                b,
+                branch[st][b].kind.name(),
+                branch[st][b].index,
+                branch[st][b].window,
+                branch[st][b].window_timer,
+                branch[st][b].action.name(),
+                (branch[st][b].action == ACT_ADVANCE) ? $sformatf(
+                    " %0d", branch[st][b].target
+                ) : ""
+            )
+          };
+        end
+      end
+      for (int unsigned k = 0; k < build.num_counters; k++) begin
+        text = {
+          text,
+          $sformatf(
+              "; counter %0d state %0d cond %0d limit %0d",
+              k,
+              counter_state[k],
+              counter_cond[k],
+              counter_limit[k]
+          )
+        };
+      end
+      for (int unsigned k = 0; k < build.num_timers; k++) begin
+        text = {
+          text, $sformatf("; timer %0d state %0d length %0d", k, timer_state[k], timer_length[k])
+        };
+      end
+      for (int unsigned q = 0; q < NumQualifiers; q++) begin
+        text = {
+          text,
+          $sformatf(
+              "; qual %0d kind %0d clock %0d data mask 0x%0h setup %0d hold %0d pulse ch %0d low %0d mode %0d min %0d max %0d",
+              q,
+              qual[q].kind,
+              qual[q].clock_channel,
+              qual[q].data_mask,
+              qual[q].setup,
+              qual[q].hold,
+              qual[q].pulse_channel,
+              qual[q].pulse_low,
+              qual[q].pulse_mode,
+              qual[q].pulse_min,
+              qual[q].pulse_max
+          )
+        };
+      end
+      return text;
+    endfunction
+
     function string describe();
       string text;
       text = "";
@@ -841,6 +1121,46 @@ package lvt_tb_pkg;
       target[int'(AddrHoldoffLenLo)] = holdoff_length_lo;
       target[int'(AddrHoldoffLenHi)] = holdoff_length_hi;
       target[int'(AddrMode)] = {31'b0, single_shot};
+      if (seq_extras) put_sequence(target);
+    endfunction
+
+    function void put_sequence(ref bit [31:0] target[int unsigned]);
+      bit [31:0] value;
+      for (int unsigned k = 0; k < build.num_counters; k++) begin
+        value = '0;
+        value[2:0] = 3'(counter_state[k]);
+        value[6:4] = 3'(counter_cond[k]);
+        target[int'(counter_addr(k, CounterCtrl))] = value;
+        target[int'(counter_addr(k, CounterLimit))] = counter_limit[k];
+      end
+      for (int unsigned k = 0; k < build.num_timers; k++) begin
+        target[int'(timer_addr(k, TimerState))] = timer_state[k];
+        target[int'(timer_addr(k, TimerLenLo))] = timer_length[k][31:0];
+        target[int'(timer_addr(k, TimerLenHi))] = {24'b0, timer_length[k][39:32]};
+      end
+      value = '0;
+      value[0] = holdoff_by_events;
+      value[6:4] = 3'(holdoff_cond);
+      target[int'(AddrHoldoffCtrl)] = value;
+      target[int'(AddrHoldoffEvents)] = holdoff_events;
+    endfunction
+
+    function void put_qualifiers(ref bit [31:0] target[int unsigned]);
+      bit [31:0] value;
+      for (int unsigned q = 0; q < NumQualifiers; q++) begin
+        value = '0;
+        value[1:0] = qual[q].kind;
+        value[7:4] = qual[q].clock_channel;
+        value[8] = qual[q].clock_falling;
+        value[15:12] = qual[q].pulse_channel;
+        value[16] = qual[q].pulse_low;
+        value[21:20] = qual[q].pulse_mode;
+        target[int'(qual_addr(q, QualCtrl))] = value;
+        target[int'(qual_addr(q, QualMask))] = {16'b0, qual[q].data_mask};
+        target[int'(qual_addr(q, QualMargin))] = {16'b0, qual[q].hold, qual[q].setup};
+        target[int'(qual_addr(q, QualMin))] = qual[q].pulse_min;
+        target[int'(qual_addr(q, QualMax))] = qual[q].pulse_max;
+      end
     endfunction
 
     function void put_all(ref bit [31:0] target[int unsigned]);
@@ -869,6 +1189,7 @@ package lvt_tb_pkg;
         value[11] = slots[s].cs_high;
         target[int'(slot_addr(s, SlotSpi))] = value;
       end
+      if (seq_extras) put_qualifiers(target);
       put_tree(target);
     endfunction
   endclass
@@ -1212,6 +1533,85 @@ package lvt_tb_pkg;
     endfunction
   endclass
 
+  // Clock and data pair for a setup/hold qualifier, or pulses for a pulse
+  // width qualifier, on channels that no slot uses
+  class lvt_qual_gen extends lvt_bus_gen;
+    bit setup_hold;
+    bit dense;  // short pulses and gaps, for the highest event rate
+    int unsigned reach;  // data changes fall this close to a clock edge
+    int unsigned pulse_min;
+    int unsigned pulse_max;
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    function void toggle(int unsigned ch, longint unsigned at_sample);
+      if (!stim.put(ch, at_sample, !stim.last_level(ch))) put_failures++;
+    endfunction
+
+    function int unsigned near(int unsigned value);
+      int signed offset;
+      offset = int'(pick(0, 4)) - 2;
+      if (int'(value) + offset < 1) return 1;
+      return int'(value) + offset;
+    endfunction
+
+    virtual function void emit_frame();
+      int unsigned half;
+      int unsigned spread;
+      int unsigned width;
+      longint unsigned edge_at;
+      if (setup_hold) begin
+        half = pick(4, 40);
+        spread = (half - 1 < reach + 3) ? half - 1 : reach + 3;
+        edge_at = horizon + half;
+        toggle(setup.channel[LineClock], edge_at);
+        if (chance(70)) begin
+          toggle(setup.channel[LineData], edge_at - spread + pick(0, 2 * spread));
+        end
+        horizon = edge_at + spread + 1;
+      end else if (dense) begin
+        width = pick(1, 4);
+        toggle(setup.channel[LineData], horizon + 1);
+        toggle(setup.channel[LineData], horizon + 1 + width);
+        horizon = horizon + 1 + width + pick(1, 4);
+      end else begin
+        case (pick(
+            0, 3
+        ))
+          0: width = pick(1, 6);
+          1: width = near(pulse_min);
+          2: width = near(pulse_max);
+          default: width = pick(1, 120);
+        endcase
+        toggle(setup.channel[LineData], horizon + 1);
+        toggle(setup.channel[LineData], horizon + 1 + width);
+        horizon = horizon + 1 + width + pick(0, 60);
+      end
+      frames_sent++;
+    endfunction
+  endclass
+
+  // UART frames that start a fixed pace apart, give or take one sample
+  class lvt_paced_uart_gen extends lvt_uart_gen;
+    int unsigned pace;
+    int unsigned jiggle;  // largest offset from the pace, in samples
+    longint unsigned starts[$];
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function void emit_frame();
+      longint unsigned start;
+      start = horizon;
+      super.emit_frame();
+      starts.push_back(start);
+      horizon = start + pace + pick(0, 2 * jiggle) - jiggle;
+    endfunction
+  endclass
+
   // SAMPLE DRIVER
   class lvt_sample_driver;
     virtual lvt_tb_if vif;
@@ -1391,6 +1791,10 @@ package lvt_tb_pkg;
     longint unsigned due;
     longint unsigned decide_clock;
     lvt_exp_record_t record;
+    bit plain;  // no bubble after the deciding word
+    string rate_class;
+    bit after_rearm;  // first record after a re-arm
+    longint unsigned rearm_word;
   } pending_t;
 
   class lvt_scoreboard;
@@ -1413,11 +1817,36 @@ package lvt_tb_pkg;
     longint unsigned latency_count[int];
     longint signed ts_error_max;
 
+    // Latency with no bubble after the deciding word, per protocol and rate class
+    string slot_class[MaxSlots];
+    int plain_min;
+    int plain_max;
+    longint unsigned plain_records;
+    int class_min[string];
+    int class_max[string];
+    longint unsigned class_records[string];
+
+    // Re-arm
+    longint unsigned rearms_seen;
+    bit rearm_open;
+    longint unsigned rearm_word;
+    longint unsigned rearm_position[int];
+    longint unsigned rearms_measured;
+    longint unsigned rearms_exact;
+    longint unsigned rearms_missed;
+    int rearm_max;
+    bit rearm_lost;
+    longint unsigned rearm_lost_word;
+
     function new(lvt_build_t build);
-      this.build   = build;
-      latency_min  = 1 << 30;
-      latency_max  = -1;
+      this.build = build;
+      latency_min = 1 << 30;
+      latency_max = -1;
       ts_error_max = 0;
+      plain_min = 1 << 30;
+      plain_max = -1;
+      rearm_max = 0;
+      foreach (slot_class[s]) slot_class[s] = "slot";
       restart();
     endfunction
 
@@ -1429,6 +1858,9 @@ package lvt_tb_pkg;
     function void restart();
       model = new(build);
       words = 0;
+      rearms_seen = 0;
+      rearm_open = 0;
+      rearm_lost = 0;
       dropped_reset += pending.size();
       pending.delete();
       flushed = 0;
@@ -1458,6 +1890,11 @@ package lvt_tb_pkg;
         entry.record = record;
         entry.decide_clock = accept_clock[record.word_index%AcceptRing];
         entry.due = accept_clock[(record.word_index+1)%AcceptRing] + RecordDelay;
+        entry.plain = entry.due == entry.decide_clock + RecordDelay + 1;
+        entry.rate_class = class_of(record.source);
+        entry.after_rearm = rearm_open && longint'(record.word_index) >= longint'(rearm_word);
+        entry.rearm_word = rearm_word;
+        if (entry.after_rearm) rearm_open = 0;
         if (flushed && record.word_index < flush_words && entry.due > flush_clock) begin
           dropped++;
           continue;
@@ -1470,7 +1907,62 @@ package lvt_tb_pkg;
       accept_clock[words%AcceptRing] = clock;
       words++;
       model.push_word(lvt_word_t'(word));
+      note_rearm();
       collect();
+    endfunction
+
+    function string class_of(bit [2:0] source);
+      if (source >= SrcTimer0) return "timer";
+      if (source >= SrcQual0) return "qualifier";
+      if (source >= build.num_slots) return "slot";
+      return slot_class[source];
+    endfunction
+
+    // The model holds back one word for the filter look-ahead, so a re-arm
+    // is seen one word late.
+    function void note_rearm();
+      longint unsigned ts;
+      int position;
+      if (model.rearm_count() == rearms_seen) return;
+      rearms_seen = model.rearm_count();
+      ts = model.last_rearm_ts();
+      rearm_open = 1;
+      rearm_word = ts / build.spc;
+      position = int'(ts % build.spc);
+      if (rearm_position.exists(position)) rearm_position[position]++;
+      else rearm_position[position] = 1;
+    endfunction
+
+    function void note_latency(pending_t entry, int latency);
+      if (!entry.plain) return;
+      plain_records++;
+      if (latency < plain_min) plain_min = latency;
+      if (latency > plain_max) plain_max = latency;
+      if (!class_records.exists(entry.rate_class)) begin
+        class_records[entry.rate_class] = 0;
+        class_min[entry.rate_class] = latency;
+        class_max[entry.rate_class] = latency;
+      end
+      class_records[entry.rate_class]++;
+      if (latency < class_min[entry.rate_class]) class_min[entry.rate_class] = latency;
+      if (latency > class_max[entry.rate_class]) class_max[entry.rate_class] = latency;
+    endfunction
+
+    // A record that the model places after a re-arm and the design drops
+    // is measured against the next record that the design does drive.
+    function void note_rearm_result(pending_t entry);
+      if (!entry.after_rearm) return;
+      rearms_measured++;
+      if (entry.record.word_index == entry.rearm_word) rearms_exact++;
+    endfunction
+
+    function void note_rearm_late(longint unsigned word_index);
+      int late;
+      if (!rearm_lost) return;
+      rearm_lost = 0;
+      if (word_index < rearm_lost_word || words - word_index > AcceptRing / 2) return;
+      late = int'(accept_clock[word_index%AcceptRing] - accept_clock[rearm_lost_word%AcceptRing]);
+      if (late > rearm_max) rearm_max = late;
     endfunction
 
     function void flush(longint unsigned clock);
@@ -1481,6 +1973,8 @@ package lvt_tb_pkg;
       flushed = 1;
       flush_clock = clock;
       flush_words = words;
+      rearm_open = 0;
+      rearm_lost = 0;
     endfunction
 
     function bit commit(longint unsigned clock, lvt_reg_image image, output bit [11:0] err_addr);
@@ -1504,9 +1998,15 @@ package lvt_tb_pkg;
       while (pending.size() > 0 && pending[0].due < clock) begin
         entry = pending.pop_front();
         error($sformatf("missing record due in clock %0d: %s", entry.due, show(entry.record)));
+        if (entry.after_rearm) begin
+          rearms_missed++;
+          rearm_lost = 1;
+          rearm_lost_word = entry.rearm_word;
+        end
       end
       if (!trigger) return;
       if (pending.size() == 0 || pending[0].due != clock) begin
+        note_rearm_late(longint'(record.timestamp) / build.spc);
         error($sformatf(
               "unexpected record in clock %0d: ts %0d state %0d source %0d field %0d%s",
               clock,
@@ -1527,6 +2027,8 @@ package lvt_tb_pkg;
       if (latency > latency_max) latency_max = latency;
       if (latency_count.exists(latency)) latency_count[latency]++;
       else latency_count[latency] = 1;
+      note_latency(entry, latency);
+      note_rearm_result(entry);
       if ((ts_error < 0 ? -ts_error : ts_error) > (ts_error_max < 0 ? -ts_error_max : ts_error_max)) begin
         ts_error_max = ts_error;
       end
@@ -1562,6 +2064,32 @@ package lvt_tb_pkg;
                  latency_min, latency_max, text);
         $display("timestamp error: max %0d samples", ts_error_max);
       end
+      foreach (class_records[name]) begin
+        $display("latency %s: min %0d, max %0d clocks over %0d records without a bubble", name,
+                 class_min[name], class_max[name], class_records[name]);
+      end
+      text = "";
+      foreach (rearm_position[position]) begin
+        text = {text, $sformatf(" %0d:%0d", position, rearm_position[position])};
+      end
+      $display(
+          "re-arms: %0d measured, %0d with the first record in the re-arm word, %0d missed (positions%s)",
+          rearms_measured, rearms_exact, rearms_missed, text);
+    endfunction
+
+    function string metric_line(string name);
+      return $sformatf(
+          "METRIC test=%s latency_min=%0d latency_max=%0d latency_records=%0d ts_error_max=%0d rearm_max=%0d rearms=%0d rearm_exact=%0d rearm_missed=%0d",
+          name,
+          (plain_records > 0) ? plain_min : 0,
+          (plain_records > 0) ? plain_max : 0,
+          plain_records,
+          ts_error_max,
+          rearm_max,
+          rearms_measured,
+          rearms_exact,
+          rearms_missed
+      );
     endfunction
   endclass
 
@@ -1936,6 +2464,27 @@ package lvt_tb_pkg;
       end
     endfunction
 
+    function void start_qualifiers(lvt_config configuration);
+      int unsigned   glitch_n[NumLines];
+      lvt_slot_setup lines;
+      lvt_qual_gen   gen;
+      for (int unsigned q = 0; q < NumQualifiers; q++) begin
+        if (!configuration.qual_driven[q]) continue;
+        lines = new();
+        lines.proto = PROTO_OFF;
+        lines.channel[LineClock] = configuration.qual[q].clock_channel;
+        lines.channel[LineData] = configuration.qual_data_channel[q];
+        gen = new(stim, lines, glitch_n);
+        gen.setup_hold = configuration.qual[q].kind == QUAL_SETUP_HOLD;
+        gen.reach = (configuration.qual[q].setup > configuration.qual[q].hold) ?
+            configuration.qual[q].setup : configuration.qual[q].hold;
+        gen.pulse_min = configuration.qual[q].pulse_min;
+        gen.pulse_max = configuration.qual[q].pulse_max;
+        gen.frames_left = 1 << 30;
+        gens.push_back(gen);
+      end
+    endfunction
+
     function bit traffic_done();
       foreach (gens[i]) begin
         if (gens[i].setup.proto != PROTO_OFF && gens[i].frames_left > 0) return 0;
@@ -1962,6 +2511,18 @@ package lvt_tb_pkg;
     function void apply_knobs(lvt_config configuration);
       driver.bubble_percent = configuration.bubble_percent;
       driver.bubble_burst   = configuration.bubble_burst;
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        scoreboard.slot_class[s] = rate_class(configuration.slots[s]);
+      end
+    endfunction
+
+    function string rate_class(lvt_slot_setup setup);
+      if (setup.proto == PROTO_SPI)
+        return (setup.half_max <= 10) ? "spi half up to 10" : "spi half up to 60";
+      if (setup.period_int <= 16) return "uart 8-16";
+      if (setup.period_int <= 100) return "uart 17-100";
+      if (setup.period_int <= 1000) return "uart 101-1000";
+      return "uart long";
     endfunction
 
     // One configuration from a quiet bus: settle, write, arm, run, drain
@@ -1973,6 +2534,29 @@ package lvt_tb_pkg;
       run_words(2);
       apply_knobs(configuration);
       start_traffic(configuration, frames, 1);
+      run_traffic();
+    endtask
+
+    // One sequencer configuration. In single-shot mode the engine is armed
+    // again some time after each trigger, so DONE does not end the run.
+    task run_sequence_config(lvt_config configuration, int unsigned frames);
+      longint unsigned seen;
+      settle(configuration);
+      write_config(configuration, 0);
+      arm();
+      run_words(2);
+      apply_knobs(configuration);
+      start_traffic(configuration, frames, 1);
+      start_qualifiers(configuration);
+      seen = acq.captured;
+      while (!traffic_done()) begin
+        tick();
+        if (configuration.single_shot && acq.captured != seen) begin
+          seen = acq.captured;
+          run_clocks(pick(0, 300));
+          arm();
+        end
+      end
       run_traffic();
     endtask
 
@@ -2013,6 +2597,7 @@ package lvt_tb_pkg;
     function void finish(string name);
       int unsigned total;
       report();
+      $display("%s build=%s", scoreboard.metric_line(name), (build.spc == 16) ? "large" : "small");
       test_ended = 1;
       total = errors + scoreboard.errors;
       if (total == 0) begin

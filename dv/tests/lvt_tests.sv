@@ -378,6 +378,378 @@ package lvt_tests_pkg;
       end
     endtask
 
+    // SEQUENCER HELPERS
+    // Condition 0 is comparator 3 of slot 0 alone, so every qualifying
+    // instance is one event.
+    function void only_trigger(lvt_config configuration);
+      configuration.cond[0].slot_mask = 1;
+      configuration.cond[0].cmp_mask = '0;
+      configuration.cond[0].cmp_mask[0] = 4'b1000;
+      configuration.cond[0].qual_mask = '0;
+      configuration.cmp[0][3].b = 32'h0;
+    endfunction
+
+    // UART at a whole number of samples per bit with a bus at exactly that
+    // rate, so the first data bit is decided at start + T + SP.
+    function void exact_uart(lvt_config configuration);
+      lvt_slot_setup setup;
+      setup = configuration.slots[0];
+      setup.period_int = pick(8, 12);
+      setup.period_frac = 0;
+      setup.sample_int = pick(2, setup.period_int - 2);
+      setup.sample_frac = 0;
+      setup.sjw = pick(0, 2);
+      setup.jitter = 0;
+      setup.bus_period_fixed = real'(setup.period_int);
+      setup.error_percent = 0;
+      setup.glitch_percent = 0;
+    endfunction
+
+    function int unsigned frame_samples(lvt_slot_setup setup);
+      int unsigned bits;
+      bits = 2 + setup.data_bits + setup.stop2 + ((setup.parity != PARITY_NONE) ? 1 : 0);
+      return bits * setup.period_int;
+    endfunction
+
+    function lvt_paced_uart_gen paced_uart(lvt_config configuration, int unsigned pace,
+                                           int unsigned jiggle, int unsigned frames);
+      int unsigned glitch_n[NumLines];
+      lvt_paced_uart_gen gen;
+      for (int l = 0; l < NumLines; l++) begin
+        glitch_n[l] = configuration.glitch[configuration.slots[0].channel[l]];
+      end
+      gen = new(env.stim, configuration.slots[0], glitch_n);
+      gen.pace = pace;
+      gen.jiggle = jiggle;
+      gen.frames_left = frames;
+      return gen;
+    endfunction
+
+    task arm_config(lvt_config configuration);
+      env.settle(configuration);
+      env.write_config(configuration, 0);
+      env.arm();
+      env.run_words(2);
+      env.apply_knobs(configuration);
+    endtask
+
+    // Records the model predicts for the run so far, after the pipeline drains
+    task predicted_since(longint unsigned start, output longint unsigned count);
+      env.drain();
+      count = env.scoreboard.predicted - start;
+    endtask
+
+    // RANDOM SEQUENCES
+    task seq_random();
+      lvt_config configuration;
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 10); index++) begin
+        configuration = new_config(alternate(index), 0);
+        configuration.finish_sequence();
+
+        // Pulse modes rotate, so a short run still sees all four
+        for (int unsigned q = 0; q < NumQualifiers; q++) begin
+          if (configuration.qual[q].kind == QUAL_PULSE)
+            configuration.qual[q].pulse_mode = pulse_mode_e'((index + q) % 4);
+        end
+        $display("sequence %0d: %s", index, configuration.describe_sequence());
+        env.run_sequence_config(configuration, plusarg("FRAMES", configuration.frames));
+      end
+
+      // Timeouts keep triggering on an idle bus, so the status is only
+      // compared with the model once the engine is disarmed.
+      env.disarm();
+    endtask
+
+    // HOLDOFF EXPIRING AT A MATCH
+    // Frames start a holdoff apart, give or take one sample, so each match
+    // falls one sample before, on or after the re-arm sample of the last
+    // trigger.
+    task holdoff_edge();
+      lvt_config configuration;
+      lvt_paced_uart_gen gen;
+      int unsigned holdoff;
+      int unsigned offset;
+      longint unsigned start;
+      longint unsigned count;
+      longint unsigned expected;
+      longint unsigned match;
+      longint unsigned last;
+      bit triggered;
+      longint unsigned cases[3];
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 4); index++) begin
+        configuration = new_config(PROTO_UART, 0);
+        exact_uart(configuration);
+        configuration.finish();
+        holdoff = frame_samples(configuration.slots[0]) + pick(2, 60);
+        frequent_trigger(configuration, holdoff);
+        only_trigger(configuration);
+        arm_config(configuration);
+        gen = paced_uart(configuration, holdoff, 1, plusarg("FRAMES", 150));
+        env.gens.push_back(gen);
+        start = env.scoreboard.predicted;
+        env.run_traffic();
+        predicted_since(start, count);
+
+        // Expected triggers from the match spacing
+        expected  = 0;
+        triggered = 0;
+        foreach (gen.starts[i]) begin
+          match = gen.starts[i] + configuration.slots[0].period_int +
+              configuration.slots[0].sample_int;
+          if (triggered && match + 1 >= last + holdoff && match <= last + holdoff + 1) begin
+            offset = int'(match + 1 - last - holdoff);
+            cases[offset]++;
+          end
+          if (!triggered || match >= last + holdoff) begin
+            expected++;
+            last = match;
+            triggered = 1;
+          end
+        end
+        if (count != expected) begin
+          env.error($sformatf(
+                    "holdoff %0d: model predicts %0d records, spacing rule gives %0d",
+                    holdoff,
+                    count,
+                    expected
+                    ));
+        end
+      end
+      $display("matches at re-arm sample -1/0/+1: %0d/%0d/%0d", cases[0], cases[1], cases[2]);
+      if (cases[0] == 0 || cases[1] == 0 || cases[2] == 0)
+        env.error("a match offset around the re-arm sample was never reached");
+    endtask
+
+    // EVENT HOLDOFF
+    // Even configurations count the triggering condition once, so every
+    // second frame triggers. Odd ones fire on data bits 0 and 1 at the
+    // minimum gap, so the counted event often ends the holdoff mid-word.
+    task event_holdoff();
+      lvt_config configuration;
+      lvt_paced_uart_gen gen;
+      bit dual;
+      int unsigned pace;
+      longint unsigned start;
+      longint unsigned count;
+      longint unsigned frames;
+      longint unsigned mid_word;
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 4); index++) begin
+        dual = index % 2 == 1;
+        configuration = new_config(PROTO_UART, 0);
+        exact_uart(configuration);
+        configuration.finish();
+        frequent_trigger(configuration, build.spc);
+        only_trigger(configuration);
+        configuration.seq_extras = 1;
+        configuration.holdoff_by_events = 1;
+        configuration.holdoff_cond = 0;
+        configuration.holdoff_events = 1;
+        pace = frame_samples(configuration.slots[0]) + pick(1, 40);
+        if (dual) begin
+          for (int unsigned c = 1; c < 3; c++) begin
+            configuration.cmp[0][c] = '0;
+            configuration.cmp[0][c].enable = 1;
+            configuration.cmp[0][c].kind = CMP_MASK_EQ;
+            configuration.cmp[0][c].field = UART_DATA;
+            configuration.cmp[0][c].occ_any = 1;
+            configuration.cmp[0][c].a = (c == 1) ? 32'h0 : 32'h2;
+            configuration.cmp[0][c].b = 32'h2;
+          end
+          configuration.cond[0].cmp_mask[0] = 4'b1110;
+          configuration.holdoff_events = pick(1, 4);
+          pace = frame_samples(configuration.slots[0]) + pick(0, 3);
+        end
+        if (dual) begin
+          $display("event holdoff %0d on data bits 0 and 1, pace %0d",
+                   configuration.holdoff_events, pace);
+        end else begin
+          $display("event holdoff %0d on data bit 0, pace %0d", configuration.holdoff_events, pace);
+        end
+        arm_config(configuration);
+        gen = paced_uart(configuration, pace, dual ? 3 : 1, plusarg("FRAMES", 120));
+        env.gens.push_back(gen);
+        start = env.scoreboard.predicted;
+        env.run_traffic();
+        predicted_since(start, count);
+        frames = gen.frames_sent;
+        if (!dual && count != (frames + 1) / 2) begin
+          env.error($sformatf(
+                    "event holdoff of 1: model predicts %0d records for %0d frames", count, frames
+                    ));
+        end
+      end
+      mid_word = 0;
+      foreach (env.scoreboard.rearm_position[position]) begin
+        if (position != 0) mid_word += env.scoreboard.rearm_position[position];
+      end
+      $display("re-arms mid-word: %0d", mid_word);
+      if (mid_word == 0) env.error("no event holdoff ended mid-word");
+    endtask
+
+    // MINIMUM HOLDOFF AT THE MINIMUM INTER-FRAME GAP
+    // Every frame matches at its first data bit and the holdoff is one
+    // word, so every frame must trigger.
+    task holdoff_gap();
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      longint unsigned start;
+      longint unsigned count;
+      longint unsigned frames;
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 4); index++) begin
+        configuration = new_config(alternate(index), 0);
+        setup = configuration.slots[0];
+        setup.error_percent = 0;
+        setup.drop_percent = 0;
+        setup.glitch_percent = 0;
+        setup.min_gap_percent = 100;
+        if (setup.proto == PROTO_UART) begin
+          setup.period_int = pick(8, 16);
+          setup.sample_int = setup.period_int / 2;
+          setup.sample_frac = 0;
+          setup.sjw = pick(0, 2);
+          setup.jitter = 0;
+        end else begin
+          setup.half_min  = 4;
+          setup.half_max  = pick(4, 8);
+          setup.word_bits = pick(4, 8);
+        end
+        configuration.finish();
+        frequent_trigger(configuration, build.spc);
+        only_trigger(configuration);
+        configuration.cmp[0][3].occ_any = 0;
+        configuration.cmp[0][3].occurrence = 0;
+        arm_config(configuration);
+        env.start_traffic(configuration, plusarg("FRAMES", 150), 1);
+        start = env.scoreboard.predicted;
+        env.run_traffic();
+        frames = env.gens[0].frames_sent;
+        predicted_since(start, count);
+        $display("%s at the minimum gap: %0d frames, %0d records predicted", setup.proto.name(),
+                 frames, count);
+        if (count != frames) begin
+          env.error($sformatf(
+                    "%s at the minimum gap: %0d frames but %0d records predicted",
+                    setup.proto.name(),
+                    frames,
+                    count
+                    ));
+        end
+      end
+    endtask
+
+    // COUNTER LIMIT 2^24 AND WINDOW 2^40-1
+    // Two dense pulse-width qualifiers feed condition 0 at up to two events
+    // per word. With +FULL the run goes on until the counter reaches its limit.
+    task wide_limits();
+      lvt_config configuration;
+      lvt_qual_gen gen;
+      lvt_slot_setup lines;
+      int unsigned glitch_n[NumLines];
+      int unsigned spare[$];
+      longint unsigned start;
+      longint unsigned count;
+      longint unsigned target;
+      bit full;
+      full = $test$plusargs("FULL");
+
+      // Counter at 2^24
+      configuration = new_config(PROTO_UART, 0);
+      for (int unsigned s = 1; s < MaxSlots; s++) begin
+        configuration.slots[s].proto = PROTO_OFF;
+      end
+      configuration.finish();
+      configuration.seq_extras = 1;
+      for (int unsigned ch = 0; ch < build.num_channels; ch++) begin
+        if (!configuration.channel_used[ch]) spare.push_back(ch);
+      end
+      if (spare.size() < NumQualifiers) $fatal(1, "no spare channels for the qualifiers");
+      for (int unsigned q = 0; q < NumQualifiers; q++) begin
+        configuration.qual[q] = '0;
+        configuration.qual[q].kind = QUAL_PULSE;
+        configuration.qual[q].pulse_channel = ChanW'(spare[q]);
+        configuration.qual[q].pulse_low = q[0];
+        configuration.qual[q].pulse_mode = PULSE_LESS;
+        configuration.qual[q].pulse_min = 1000;
+        configuration.qual[q].pulse_max = 1000;
+        configuration.glitch[spare[q]] = 0;
+        configuration.channel_used[spare[q]] = 1;
+      end
+      for (int unsigned k = 0; k < build.num_conditions; k++) begin
+        configuration.cond[k] = '0;
+      end
+      configuration.cond[0].enable = 1;
+      configuration.cond[0].qual_mask = 2'b11;
+      for (int unsigned st = 0; st < build.num_states; st++) begin
+        for (int unsigned b = 0; b < NumBranches; b++) begin
+          configuration.branch[st][b] = configuration.idle_branch();
+        end
+      end
+      configuration.branch[0][0].enable = 1;
+      configuration.branch[0][0].kind = BR_COUNTER;
+      configuration.branch[0][0].index = 0;
+      configuration.branch[0][0].action = ACT_TRIGGER;
+      configuration.counter_state[0] = 0;
+      configuration.counter_cond[0] = 0;
+      configuration.counter_limit[0] = LimitMax;
+      configuration.single_shot = 1;
+      configuration.bubble_percent = 0;
+      arm_config(configuration);
+      for (int unsigned q = 0; q < NumQualifiers; q++) begin
+        lines = new();
+        lines.proto = PROTO_OFF;
+        lines.channel[LineData] = spare[q];
+        gen = new(env.stim, lines, glitch_n);
+        gen.dense = 1;
+        gen.frames_left = 1 << 30;
+        env.gens.push_back(gen);
+      end
+      start  = env.scoreboard.predicted;
+      target = full ? longint'(LimitMax) + 2 : longint'(plusarg("EVENTS", 40000));
+      while (env.scoreboard.model.sequencer.count[0] < target && env.scoreboard.model.arm_state() ==
+             ARM_ARMED)
+        env.run_clocks(1000);
+      count = env.scoreboard.model.sequencer.count[0];
+      predicted_since(start, count);
+      $display("counter at limit %0d: %0d events counted, %0d records predicted", LimitMax,
+               env.scoreboard.model.sequencer.count[0], count);
+      if (!full && count != 0) env.error("the model hit the counter limit early");
+      if (full && count != 1) env.error("the model did not hit the counter limit once");
+
+      // Window of 2^40-1 samples
+      configuration = new_config(PROTO_UART, 0);
+      configuration.finish();
+      frequent_trigger(configuration, pick(build.spc, 100));
+      only_trigger(configuration);
+      configuration.seq_extras = 1;
+      configuration.timer_state[0] = 1;
+      configuration.timer_length[0] = (longint'(1) << 40) - 1;
+      configuration.counter_state[0] = 1;
+      configuration.counter_cond[0] = 0;
+      configuration.counter_limit[0] = LimitMax;
+      configuration.branch[0][0].action = ACT_ADVANCE;
+      configuration.branch[0][0].target = 1;
+      for (int unsigned b = 0; b < NumBranches; b++) begin
+        configuration.branch[1][b] = configuration.idle_branch();
+        configuration.branch[1][b].enable = 1;
+        configuration.branch[1][b].index = 0;
+        configuration.branch[1][b].window_timer = 0;
+        configuration.branch[1][b].action = ACT_TRIGGER;
+      end
+      configuration.branch[1][0].window = WIN_AFTER;
+      configuration.branch[1][1].kind   = BR_TIMEOUT;
+      configuration.branch[1][1].window = WIN_NONE;
+      configuration.branch[1][2].kind   = BR_COUNTER;
+      configuration.branch[1][2].window = WIN_NONE;
+      configuration.branch[1][3].window = WIN_WITHIN;
+      arm_config(configuration);
+      env.start_traffic(configuration, plusarg("FRAMES", 100), 1);
+      start = env.scoreboard.predicted;
+      env.run_traffic();
+      predicted_since(start, count);
+      $display("window of 2^40-1 samples: %0d records predicted", count);
+      if (count == 0) env.error("no in-window trigger predicted");
+    endtask
+
     // DISPATCH
     task run(string name);
       env.reset_dut(4);
@@ -393,6 +765,11 @@ package lvt_tests_pkg;
         "disarm_arm": disarm_arm();
         "reset_traffic": reset_traffic();
         "holdoff_min": holdoff_min();
+        "seq_random": seq_random();
+        "holdoff_edge": holdoff_edge();
+        "event_holdoff": event_holdoff();
+        "holdoff_gap": holdoff_gap();
+        "wide_limits": wide_limits();
         default: begin
           $display("FAIL %s (unknown test)", name);
           $fatal(1, "unknown test");
