@@ -264,8 +264,9 @@ SPI fields
     then ignores decisions until the next CS assert.
   - Decisions before the first CS assert after a resync are ignored.
 
-I2C, LIN and CAN fields are not built yet. The field ids are reserved in
-``lvt_pkg``.
+The field events of I2C, LIN and CAN are not specified yet, and their field
+ids are reserved in ``lvt_pkg``. The decoders for them exist in the RTL and are
+checked by their unit testbench only.
 
 Comparators
 -----------
