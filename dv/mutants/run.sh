@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Usage: bash dv/mutants/run.sh [id ...]   (every row of dv/mutants/mutants.tsv when no id is given)
+# Usage: [JOBS=4] bash dv/mutants/run.sh [id ...]   (every row of dv/mutants/mutants.tsv when no id is given)
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
 limit=${TIME_LIMIT:-900}
+parallel=${JOBS:-1}
 
 if [ ! -s "$table" ]; then
   echo "no mutant table at $table"
@@ -29,10 +30,19 @@ if [ -z "$rows" ]; then
   exit 1
 fi
 
+# Copies come from the commit, never the working tree, so edits in progress stay out of the run.
+commit=$(git rev-parse HEAD)
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  git ls-files -z | xargs -0 cp --parents -t "$1"
+  git archive "$commit" | tar -x -C "$1"
+}
+
+# Waits until fewer than JOBS background rows are running.
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+  done
 }
 
 run_test() {
@@ -51,27 +61,43 @@ parse_builds() {
   done
 }
 
+mkdir -p build/mutants
+
 # BASELINE
 # A test that fails without a fault would kill every mutant, so each test is
 # first run once on an unmutated copy.
+baseline_run() {
+  local dir=build/mutants/base-$(printf '%s' "$1" | md5sum | cut -c1-8)
+  copy_tree "$dir"
+  if run_test "$dir" "$1"; then
+    echo pass >"$dir/result"
+  else
+    echo fail >"$dir/result"
+  fi
+}
+
+tests=$(printf '%s\n' "$rows" | cut -f9 | sort -u)
+while IFS= read -r test; do
+  throttle
+  baseline_run "$test" &
+done <<<"$tests"
+wait
+
 baseline_bad=""
 while IFS= read -r test; do
   dir=build/mutants/base-$(printf '%s' "$test" | md5sum | cut -c1-8)
-  copy_tree "$dir"
-  if run_test "$dir" "$test"; then
+  if [ "$(cat "$dir/result" 2>/dev/null)" = pass ]; then
     echo "baseline pass: $test"
   else
     echo "baseline FAIL: $test (see $dir/test.log)"
     baseline_bad="$baseline_bad|$test"
   fi
-done < <(printf '%s\n' "$rows" | cut -f9 | sort -u)
+done <<<"$tests"
 
 # MUTANTS
-killed=0
-survived=0
-other=0
-failing=0
-while IFS=$'\t' read -r id unit file line class operator old new test; do
+mutant_run() {
+  local id=$1 file=$3 line=$4 old=$7 new=$8 test=$9
+  local dir target at status result
   dir=build/mutants/$id
 
   if [[ "$baseline_bad|" == *"|$test|"* ]]; then
@@ -106,6 +132,23 @@ while IFS=$'\t' read -r id unit file line class operator old new test; do
     fi
   fi
 
+  echo "$result" >"build/mutants/$id.result"
+}
+
+echo "commit $commit, $parallel jobs"
+while IFS=$'\t' read -r id unit file line class operator old new test; do
+  rm -f "build/mutants/$id.result"
+  throttle
+  mutant_run "$id" "$unit" "$file" "$line" "$class" "$operator" "$old" "$new" "$test" &
+done < <(printf '%s\n' "$rows")
+wait
+
+killed=0
+survived=0
+other=0
+failing=0
+while IFS=$'\t' read -r id unit file line class operator old new test; do
+  result=$(cat "build/mutants/$id.result" 2>/dev/null || echo "no result")
   case "$result" in
     killed)
       killed=$((killed + 1))
@@ -121,7 +164,7 @@ while IFS=$'\t' read -r id unit file line class operator old new test; do
     *)
       other=$((other + 1))
       case "$result" in
-        time-out | "not run"*) failing=$((failing + 1)) ;;
+        time-out | "not run"* | "no result") failing=$((failing + 1)) ;;
       esac
       ;;
   esac
