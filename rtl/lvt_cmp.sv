@@ -310,6 +310,10 @@ module lvt_cmp
   assign level_o = level_q;
 
   // ASSERTIONS
+  // Every field instance is decided once, so a word holds at most one lane
+  // event per instance that is open on entry or starts in it.
+  `LVT_ASSERT(OneEventPerInstance, $countones(lane_match) <= $countones(lane_start)
+              + 32'(inst_q.live && !restart_i))
   `LVT_ASSERT(EventSetsLevel, (event_q & ~level_q) == '0)
   `LVT_ASSERT(IdleSlotQuiet, !enable_i |=> event_q == '0)
   `LVT_ASSERT(RestartDropsInstance, restart_i && !enable_i |=> !inst_q.live)

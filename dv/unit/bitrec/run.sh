@@ -2,7 +2,7 @@
 set -u
 cd "$(dirname "$0")/../../.."
 root=$(pwd)
-tests=${TESTS:-"uart_random:1 uart_random:2 uart_random:3 spi_random:1 spi_random:2 spi_fast:1 spi_fast:2 boundary:1 boundary:2 period8:1 sjw_clamp:1 sjw_clamp:2 period_max:1"}
+tests=${TESTS:-"uart_random:1 uart_random:2 uart_random:3 spi_random:1 spi_random:2 spi_fast:1 spi_fast:2 boundary:1 boundary:2 period8:1 sjw_clamp:1 sjw_clamp:2 reset_idle:1 period_max:1"}
 long=${LONG:-0}  # 1 for the full lengths
 plusargs=""
 [ "$long" = 1 ] && plusargs="+long"

@@ -400,6 +400,25 @@ module tb_bitrec;
     end
   endtask
 
+  // Nothing is committed here, so the epoch stays 0 and only the reset itself
+  // can put the slot into hunting. An idle line must then give no decision.
+  task automatic test_reset_idle();
+    real period = real'(config_now.period_fixed()) / 256.0;
+    real start;
+    bubble_permille = 0;
+    run_until(now + 40 * SPC);
+    uart_traffic(4, period, 1, 0, 0);
+
+    // reset inside a break
+    start = generator.uart_frame(real'(now) + 5.0, period, int'(config_now.data_bits),
+                                 config_now.parity, config_now.stop2, 1);
+    generator.lines[LineData].drive(longint'(start), 1'b1, generator.planned[LineData]);
+    run_until(now + 5 + longint'(3.5 * period));
+    do_reset();
+    run_until(longint'(start) + 40 * SPC);
+    uart_traffic(4, period, 1, 0, 0);
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -432,6 +451,7 @@ module tb_bitrec;
       "period8": test_period8();
       "period_max": test_period_max();
       "sjw_clamp": test_sjw_clamp();
+      "reset_idle": test_reset_idle();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();

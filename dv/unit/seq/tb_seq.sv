@@ -554,6 +554,32 @@ module tb_seq;
                 "limit 2^24 and length 2^40-1 never hit early");
   endtask
 
+  // Timer 0 times out before the window on timer 1 opens, so branch 0 must never be taken
+  task automatic directed_passed_timeout();
+    cfg_t  cfg;
+    word_t words[$];
+    bit    early_trigger;
+    if (NT < 2) return;
+    cfg = new();
+    cfg.clear();
+    cfg.set_branch(0, 0, BR_TIMEOUT, 0, ACT_TRIGGER, 0, WIN_AFTER, 1);
+    cfg.set_branch(0, 1, BR_COND, 0, ACT_TRIGGER, 0, WIN_AFTER, 1);
+    cfg.timer[0].state  = '0;
+    cfg.timer[0].length = TimeW'(SPC + 3);
+    cfg.timer[1].state  = '0;
+    cfg.timer[1].length = TimeW'(3 * SPC + 5);
+    for (int i = 0; i < 5; i++) words.push_back(quiet_word());
+    words[4].fire[0][9] = 1;
+    run_words(cfg, words);
+    early_trigger = 0;
+    for (int i = 0; i < 4 && i < observed.size(); i++) early_trigger |= observed[i].trigger;
+    expect_that(
+        observed.size() == 5 && !early_trigger && observed[4].trigger && observed[4].trig_pos == 9
+                && observed[4].trig_state == 0 && observed[4].trig_source == 0
+                && observed[4].trig_field == 9,
+        "passed timeout never fires in the after window");
+  endtask
+
   // RANDOM TRAFFIC
 
   // Slot activity follows the active configuration combinationally
@@ -655,6 +681,7 @@ module tb_seq;
     directed_event_holdoff();
     directed_min_holdoff();
     directed_wide();
+    directed_passed_timeout();
     $display("directed cases: %0d failed, %0d mismatches so far", directed_failures, errors);
 
     for (int i = 0; i < configs; i++) random_config(words_per_config);
