@@ -640,8 +640,8 @@ Unit               Inputs                                                       
 ``lvt_tree``       ``slot_enable_i``, ``cmp_cfg_i[slot][cmp]``,                     9            ``tag_o``, ``fire_o[cond][pos]``, ``source_o[cond][pos]``,
                    ``cond_cfg_i[cond]``, ``tag_i``, ``fe_lane_i[slot][lane]``,                   ``field_o[cond][pos]``
                    ``fe_marker_i[slot][2]``, ``qual_valid_i``, ``qual_pos_i``
-``lvt_seq``        ``commit_i``, ``disarm_i``, ``epoch_i``, ``single_shot_i``,       11           ``tag_o``, ``trigger_o``, ``trig_pos_o``, ``trig_state_o``,
-                   ``branch_cfg_i``, ``counter_cfg_i``, ``timer_cfg_i``,                          ``trig_source_o``, ``trig_field_o``, ``rearm_o``, ``rearm_pos_o``,
+``lvt_seq``        ``commit_i``, ``disarm_i``, ``epoch_i``, ``single_shot_i``,      11           ``tag_o``, ``trigger_o``, ``trig_pos_o``, ``trig_state_o``,
+                   ``branch_cfg_i``, ``counter_cfg_i``, ``timer_cfg_i``,                         ``trig_source_o``, ``trig_field_o``, ``rearm_o``, ``rearm_pos_o``,
                    ``holdoff_cfg_i``, ``slot_cfg_i``, ``cond_cfg_i``, ``tag_i``,                 ``arm_state_o``, ``state_o``, ``overrun_o``;
                    ``fire_i``, ``source_i``, ``field_i``                            comb.        ``slot_enable_o[slot]``
 ``lvt_stamp``      ``tag_i`` and the sequencer outputs, ``commit_i``,               12           ``trigger_o``, ``record_o``, ``trig_count_o``, ``last_record_o``,

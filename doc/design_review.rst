@@ -1,0 +1,173 @@
+Design review
+=============
+
+The plan was reviewed before design work started, from three sides: ordinary
+operation, limits and errors, and the budgets. A second review later worked
+further cases through the plan. Each row below is a fault that held for the
+plan, with the failing case, its severity, the fix taken into the
+specification, and the test or run that covers it. A row marked "not covered
+yet" has no test in the suite, and the known issues in the README list it.
+
+Review of the plan
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - UART 8N1 at 8 samples per bit with the NCO 3% slow puts three decisions
+       in one 16-sample word (stop bit, then a hard sync and data bit 0). CAN
+       with one SJW resync does the same. Two lanes lose a bit.
+     - high
+     - Three decision lanes in the large build, two in the small one. Decisions
+       are kept at least 6 samples apart, and commit refuses ``T - SJW < 6``.
+     - Bitrec unit test ``boundary`` (three decisions in one word at the 15/0 boundary) and its spacing assertion, top-level ``uart_boundary_two`` and ``uart_boundary_three``. The CAN case is not covered yet.
+   * - 2
+     - CAN data byte 0 == 0x12 AND data byte 1 == 0x34. The first bit of byte 1
+       cleared the level of comparator 0, so the AND never fired. SPI word 0
+       AND word 1 fails the same way.
+     - high
+     - A level is cleared only by the next instance that the comparator itself
+       selects, or by a frame start or abort.
+     - Tree unit test directed cases (one slot and across slots), model self-test (SPI word 0 AND word 1). CAN, LIN and I2C at the top level are not covered yet.
+   * - 3
+     - Counter limit 2 on an OR of two slots, with events at positions 4 and
+       11 of one word. A flag registered in the previous word cannot place the
+       hit.
+     - high
+     - Counters are bound to a state, limit hits come from prefix counts of the
+       word's fire map, and the first step uses a saturated remaining count.
+     - Sequencer unit test directed cases (limits 1, 2 and 3 in one word, limit 2^24), top-level ``wide_limits``.
+   * - 4
+     - A 16-position sequential chain in the sequencer needs 24 to 45 ns at the
+       slow corner against 14.8 ns usable.
+     - high
+     - A first-taken-branch table per state and entry position is computed a
+       stage ahead. The loop takes one step from registered values and up to
+       three lookups. A fifth branch in a word sets a sticky overrun.
+     - ``make synth-unit`` (sequencer alone at the slow corner), sequencer unit test with SEQ_STEPS and SEQ_STEPS + 1 branches in one word.
+   * - 5
+     - Glitch filter N = 4, deciding edge at position 14, then a bubble. The
+       edge can only be accepted with the next valid word, so the record
+       cannot leave 12 clocks after the deciding word.
+     - high
+     - The record leaves 11 clocks after the next accepted word, which is 12
+       with no bubble. The specification and the model state this.
+     - Top-level ``late_bubble`` (bubbles of 1 to 3 clocks after deciding edges at positions 12 to 15), and the latency check of every top-level record.
+   * - 6
+     - Back-to-back CAN frames with the NCO 3% slow count only 9 or 10
+       recessive bits before the next start of frame, so waiting for 11 skips
+       the frame.
+     - high
+     - Bitrec hard-syncs on a falling edge after at least nine recessive
+       decisions.
+     - Not covered yet (CAN bit recovery is not built).
+   * - 7
+     - Single shot done, comparator changed, ARM. A byte decided before the ARM
+       reaches the comparators under the new value and triggers with a
+       timestamp earlier than the arm.
+     - high
+     - Every successful commit flushes through an epoch tag on each word.
+       Arming starts with the first word accepted after the write.
+     - Top-level ``arm_in_flight``, ``commit_armed`` and ``disarm_arm``.
+   * - 8
+     - A period of 2^24 samples needs 25 integer bits, and a 24-bit field
+       truncates it.
+     - medium
+     - The period has 25 integer bits and 8 fraction bits, and bit-time counts
+       cover period plus SJW.
+     - Bitrec unit test at exactly 8 and 2^24 samples per bit, register unit test range checks.
+   * - 9
+     - UART 0x55 at 8 samples per bit resyncs on every bit, and a chained NCO
+       step needs 25 to 29 ns.
+     - high
+     - The in-word NCO step is written as selects among per-position
+       candidates, with the wide count outside the loop.
+     - ``make synth-unit`` (bit recovery alone at the slow corner). The slot still misses 64 MHz (see the README).
+   * - 10
+     - A self-test with the engine disarmed never exercises triggers, holdoff
+       or re-arm, and random 40-bit windows never expire in 65,536 clocks.
+     - high
+     - The sequencer runs armed during a session with short test settings, and
+       the record MISR takes the per-word sequencer result.
+     - Not covered yet (self-test is not built).
+   * - 11
+     - In the small build a 16-sample minimum holdoff is 31 ns, so the
+       required 16 ns cannot be set.
+     - medium
+     - The minimum holdoff and window is ``SPC`` samples (one clock) in both
+       builds.
+     - Top-level ``holdoff_min`` and ``holdoff_gap`` in both builds, sequencer unit test.
+   * - 12
+     - Rates drawn log-uniformly over 8 to 2^24 samples per bit make 5,000
+       UART frames take about 10 hours of simulation.
+     - medium
+     - The random draw is weighted toward short periods, with a few frames near
+       2^24 in each run and more in a longer tier.
+     - CI wall time in the README, and the longest periods printed by every random top-level test. Frames at 2^24 run in the bitrec unit test and in ``make test-long``.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 13
+     - I2C STOP or repeated START: SDA is taken at the SCL rise before the
+       marker exists, so a phantom data bit (0 for STOP, 1 for a repeated
+       START) reaches the comparators and can trigger.
+     - high
+     - SDA is captured at the SCL rise and the decision is issued at the next
+       SCL fall with that position. A START or STOP before the fall discards it.
+     - Not covered yet (I2C bit recovery is not built). The rule is in the specification and the case in the test plan.
+   * - 14
+     - After a CAN error the decoder waits for 11 recessive bits, but with the
+       NCO 3% slow only 10 are decided before the next start of frame, so every
+       following back-to-back frame is lost.
+     - high
+     - After an error the decoder accepts a start of frame after nine
+       recessive decisions, the threshold of the bitrec hard sync.
+     - The CAN decoder takes a start of frame after nine recessive decisions (decoder unit test). End to end it is not covered yet, because CAN bit recovery is not built.
+   * - 15
+     - Event holdoff of 1 counting the triggering condition: the first counted
+       event ends the holdoff on its own sample and also triggers, so every
+       match triggers.
+     - high
+     - With event holdoff, state 0 is active from the sample after the N-th
+       counted event (and never before trigger + ``SPC``). Time holdoff keeps
+       the same-sample rule.
+     - Sequencer unit test (event holdoff of 1, ending mid-word), model self-test, top-level ``event_holdoff``.
+   * - 16
+     - Software reads a 48-bit timestamp in two APB reads, and a new trigger in
+       between gives a torn value or a record mixed from two triggers.
+     - medium
+     - A read of the low timestamp word copies the rest of that record into a
+       holding register, from which the other words are read. The re-arm
+       timestamp works the same way.
+     - Register unit test (snapshot reads).
+   * - 17
+     - The self-test signature depends on state left by earlier traffic and on
+       input bubbles, so a good chip can fail.
+     - high
+     - A session starts from fixed slot, tree, sequencer and pipeline state,
+       and the self-test controller makes its own word valid.
+     - Not covered yet (self-test is not built). The rule is in the specification and the case in the test plan.
+   * - 18
+     - Words arriving while the reset synchronizer still holds the block are
+       lost, so the timestamp origin moves by a word between resets.
+     - medium
+     - A registered ``sample_ready_o`` rises when the internal reset ends, and
+       sample 0 is the first sample of the first word accepted with it high.
+     - Top-level ``reset_traffic`` (ready after reset, first access after reset).
