@@ -168,6 +168,14 @@ built yet, with its reason.
   The table has not been run again on the current commit.
 - There are no `coverage` or `formal` targets yet, and the synthesized netlist
   has not been simulated.
+- `uart_random` in the large build with `+FRAMES=1500` on seed 1 (in
+  `dv/tests/tests_long.list`) fails its final STATUS check: STATUS reads
+  HOLDOFF where the model says ARMED. Every record matched. The testbench
+  compares the live STATUS, which follows the sequencer output stage, with
+  the model's state after the last word pushed, so a re-arm still in the
+  pipeline can make them differ. The check needs to wait for the pipeline to
+  drain, and until that is done this is a testbench fault, not a design one,
+  by our reading.
 - `sw/lvt_regs.h` is not yet checked against the RTL by a test.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
   of about four seconds of samples.
