@@ -139,14 +139,13 @@ built yet, with its reason.
   restructuring. `make synth` gives -1.033 ns in the large build (139
   failing endpoints, pre-placement, no parasitics) and `make synth-unit` gives
   -0.613 ns for one slot alone, from `u_nco.ending_q` to `u_nco.event_point_q`
-  through about 60 cells of the in-word NCO step. The best figure in the designers' own flow was
-  -0.36 ns. The unrolled loop steps are about 85% of the slot's area.
+  through about 60 cells of the in-word NCO step.
 - `lvt_seq` misses 64 MHz at the slow corner after two rounds. `make synth` gives -0.392 ns in the large build (58
   failing endpoints), from `state_o` through the first step and the table
-  lookups to the small counter registers (55 cells). The best figure in the
-  designers' own flow was -0.54 ns for the unit alone.
-- The large build is about ten times the cell count the plan expected
-  (266,237 cells and 3.29 mm² in `make synth`), so the layout target `make pnr` has not been built or run.
+  lookups to the small counter registers (55 cells).
+- The large build is far larger than the 40,000 cells first estimated
+  (266,237 cells and 3.29 mm² in `make synth`), and the layout target
+  `make pnr` has not been built or run.
 - CAN, LIN and I2C are not available at the top level. Their decoders pass
   the decoder unit testbench, but bit recovery has no CAN, LIN or I2C mode,
   their field events are not in the specification, the model or the
