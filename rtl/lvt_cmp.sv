@@ -13,7 +13,10 @@ module lvt_cmp
     input logic enable_i,
     input logic restart_i,
     input logic valid_i,
+    // The format bit is not used by this comparator.
+    // verilator lint_off UNUSEDSIGNAL
     input cmp_cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
     input fe_lane_t [DECISION_LANES-1:0] lane_i,
     input fe_marker_t [NumMarkers-1:0] marker_i,
     output logic [SPC-1:0] event_o,

@@ -268,6 +268,7 @@ package lvt_pkg;
     field_id_e       field;
     logic            occ_any;
     logic [OccW-1:0] occurrence;
+    logic            format;      // CAN_ID extended, I2C_ADDR 10-bit
     logic [31:0]     a;           // value or low bound
     logic [31:0]     b;           // mask or high bound
   } cmp_cfg_t;

@@ -86,6 +86,7 @@ module lvt_regs_cfg
       field: FIELD_NONE,
       occ_any: 1'b0,
       occurrence: '0,
+      format: 1'b0,
       a: '0,
       b: '0
   };

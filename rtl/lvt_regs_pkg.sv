@@ -247,6 +247,7 @@ package lvt_regs_pkg;
         word[13:8]  = cfg.field;
         word[16]    = cfg.occ_any;
         word[23:20] = cfg.occurrence;
+        word[24]    = cfg.format;
       end
       CmpA: word = cfg.a;
       CmpB: word = cfg.b;
@@ -266,6 +267,7 @@ package lvt_regs_pkg;
         next.field      = field_id_e'(word[13:8]);
         next.occ_any    = word[16];
         next.occurrence = word[23:20];
+        next.format     = word[24];
       end
       CmpA: next.a = word;
       CmpB: next.b = word;
