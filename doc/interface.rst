@@ -264,9 +264,110 @@ SPI fields
     then ignores decisions until the next CS assert.
   - Decisions before the first CS assert after a resync are ignored.
 
-The field events of I2C, LIN and CAN are not specified yet, and their field
-ids are reserved in ``lvt_pkg``. The decoders for them exist in the RTL and are
-checked by their unit testbench only.
+I2C fields
+  A transfer opens at a START and closes at a STOP. Decisions outside a
+  transfer, and every decision after a restart until the first START, are
+  ignored.
+
+  - START gives a frame start marker with ``I2C_START``. A START while a
+    transfer is open gives a frame start marker with ``I2C_RESTART``. Both
+    restart the byte, acknowledge and data counts.
+  - STOP gives a marker with ``I2C_STOP``. It is also an abort when an
+    ``I2C_ADDR`` or ``I2C_DATA`` instance has some but not all of its bits.
+  - Bits come in groups of nine, eight byte bits most significant first and
+    then an acknowledge bit.
+  - The first byte of a transfer is the address byte. Its first seven bits are
+    ``I2C_ADDR`` bits and its eighth is ``I2C_RW`` (1 is read).
+  - When the first five address bits are not ``11110`` the address has 7 bits.
+    The seven lanes carry weights 6 to 0, width 7, ``first`` on the first and
+    ``last`` on the seventh.
+  - When they are ``11110`` the address has 10 bits. The five prefix lanes
+    carry weights 6 to 2 and width 7 (``first`` on the first), and the next
+    two lanes (A9, A8) carry weights 9 and 8 and width 10. With ``I2C_RW`` = 0
+    the byte after the acknowledge is the second address byte, whose eight
+    lanes (A7 to A0) carry weights 7 to 0 and width 10, ``last`` on A0. With
+    ``I2C_RW`` = 1 (the 10-bit read after a repeated START) no second address
+    byte follows, and the instance ends after A8 without a ``last`` lane.
+  - Every following byte is ``I2C_DATA`` (8 bits, most significant first),
+    with the occurrence counting data bytes from 0 since the last START or
+    repeated START.
+  - Every acknowledge bit is ``I2C_ACK`` (one bit, 0 for ACK, 1 for NACK),
+    with the occurrence counting acknowledges from 0 since the last START or
+    repeated START.
+  - A bit-rate error gives an abort marker with ``BITRATE_ERR`` and closes the
+    transfer until the next START.
+
+LIN fields
+  A frame opens at a break-end marker, which gives a frame start marker with
+  ``LIN_BREAK``. Decisions while no frame is open are ignored. A break-end
+  marker while a frame is open starts a new frame.
+
+  - The frame is a sequence of bytes in UART framing (start bit, 8 data bits
+    least significant first, stop bit). The start and stop decisions carry no
+    field bit.
+  - Byte 0 is ``LIN_SYNC``. When it is not 0x55, ``LIN_SYNC_ERR`` is placed on
+    the lane of its last data bit and the frame closes there.
+  - Byte 1 is ``LIN_PID`` (8 bits, the identifier in bits 5 to 0 and the
+    parity bits P0 and P1 in bits 6 and 7). When P0 is not ``ID0 ^ ID1 ^ ID2
+    ^ ID4`` or P1 is not ``~(ID1 ^ ID3 ^ ID4 ^ ID5)``, ``LIN_PARITY_ERR`` is
+    placed on the lane of its last data bit, and the frame continues.
+  - The identifier sets the number of data bytes: 2 for identifiers 0 to 31,
+    4 for 32 to 47 and 8 for 48 to 63. They are ``LIN_DATA`` with the
+    occurrence 0 up.
+  - The byte after the data is ``LIN_CHECKSUM``. It must equal the inverted
+    8-bit sum with end-around carry of the data bytes (classic), or of the
+    protected identifier and the data bytes (enhanced, ``SLOT_EXT[0]``, except
+    identifiers 60 to 63, which always use classic). Otherwise
+    ``LIN_CHECKSUM_ERR`` is placed on the lane of its last data bit. The frame
+    closes after the checksum stop bit.
+  - A stop bit decided low gives ``LIN_FRAME_ERR`` on its lane and closes the
+    frame.
+
+CAN fields
+  The decoder works on the destuffed bits of classical CAN 2.0A and 2.0B.
+
+  - Start of frame. A dominant (0) decision is a start of frame when at least
+    11 consecutive recessive decisions come before it. The last frame having
+    ended without error (its seventh EOF bit decided) lowers this to 9, and the
+    count then includes the ACK delimiter and EOF bits. After a restart and
+    after an error the count starts from 0. The start of frame gives a frame
+    start marker and a ``CAN_SOF`` bit (value 0).
+  - Destuffing. From the start of frame to the last CRC bit, after five
+    consecutive decisions of equal value (stuff bits included) the next
+    decision is a stuff bit. It carries no field bit and does not enter the
+    CRC. A stuff bit equal to the bits before it gives ``CAN_STUFF_ERR`` on its
+    lane and an abort marker at its position, and the frame ends. A stuff bit
+    may follow the last CRC bit.
+  - ``CAN_ID`` is one instance of width 29 in every frame, most significant
+    first. The 11 base bits carry weights 28 to 18 (``first`` on the first).
+    In an extended frame the 18 extension bits carry weights 17 to 0
+    (``last`` on weight 0). In a standard frame the instance ends at the IDE
+    bit and has no ``last`` lane. Comparators read it by format (see
+    Comparators).
+  - The bit after the base identifier is RTR in a standard frame and SRR in an
+    extended one, which is known only at IDE. It is reported one bit late:
+    ``CAN_RTR`` on the lane of r0 (standard) and ``CAN_SRR`` on the lane of r1
+    (extended), each with the value of that bit. ``CAN_IDE`` is reported on its
+    own lane. In an extended frame ``CAN_RTR`` is on its own lane after the
+    extension bits, and r1 and r0 follow.
+  - ``CAN_DLC`` has 4 bits. ``CAN_DATA`` bytes follow (8 bits each, occurrence
+    0 up), as many as the DLC with values above 8 counted as 8, and none in a
+    remote frame (RTR 1).
+  - ``CAN_CRC`` has 15 bits. The CRC-15 (polynomial 0x4599, initial value 0)
+    runs over the destuffed bits from the start of frame to the last data bit.
+    A mismatch gives ``CAN_CRC_ERR`` on the lane of the last CRC bit, and the
+    frame ends there without an abort marker.
+  - The CRC delimiter and the ACK delimiter must be recessive. A dominant one
+    gives ``CAN_FORM_ERR`` on its lane and an abort marker, and the frame
+    ends.
+  - ``CAN_ACK`` is the ACK slot bit (0 when acknowledged). A recessive ACK slot
+    gives ``CAN_ACK_ERR`` on its lane, and the frame ends without an abort
+    marker.
+  - ``CAN_EOF`` has 7 bits of value 1. A dominant decision in its first six
+    bits gives ``CAN_FORM_ERR`` on its lane and an abort marker instead of a
+    field bit, and the frame ends. A dominant seventh bit is an overload
+    condition, not an error, and is reported as the field bit.
+  - After an error the decoder hunts for a start of frame with the count of 11.
 
 Comparators
 -----------
@@ -294,6 +395,21 @@ A comparator decides each instance once, at its deciding bit:
   with the bits so far gives the same result. The consistent values are the
   known high bits followed by any value of the bits not yet arrived.
 - Range kinds, LSB-first field: the last bit.
+
+Two fields have a format that shows only after their first bits, and
+``CMP_CTRL.format`` selects which one a comparator matches. It is ignored for
+every other field.
+
+- ``CAN_ID`` with format 0 (standard) takes the 11 base bits as the value
+  (weights 28 to 18 read as 10 to 0). With format 1 (extended) the value has
+  29 bits. A comparator decides no earlier than the ``CAN_IDE`` lane of the
+  frame, so its deciding bit is the later of that lane and the deciding bit
+  above. A frame whose IDE disagrees with the format yields no decision.
+- ``I2C_ADDR`` with format 0 (7-bit) decides no earlier than the fifth
+  address bit, and an address whose first five bits are ``11110`` yields no
+  decision. With format 1 (10-bit) the value is A9 to A0, read from the lanes
+  of width 10 only, and the five prefix lanes are not part of it. An address
+  without lanes of width 10 yields no decision.
 
 At a deciding bit that matches, the comparator emits an event at that bit's
 position and sets its level. A mismatch emits nothing. Bits after the deciding
@@ -542,8 +658,8 @@ Offset                      Name             Fields (reset)
 0x214 + 0x40*s              SLOT_SJW         [23:0] SJW, whole samples (1)
 0x218 + 0x40*s              SLOT_UART        [3:0] data bits (8), [6:4] parity (0 none, 1 even, 2 odd, 3 mark, 4 space), [8] two stop bits
 0x21C + 0x40*s              SLOT_SPI         [5:0] word bits (8), [8] MSB first, [9] CPOL, [10] CPHA, [11] CS active high
-0x220 + 0x40*s              SLOT_EXT         [0] LIN enhanced checksum (reserved for the protocols not built yet)
-0x400 + 0x40*s + 0x10*c     CMP_CTRL         [0] enable, [2:1] kind, [13:8] field, [16] any occurrence, [23:20] occurrence
+0x220 + 0x40*s              SLOT_EXT         [0] LIN enhanced checksum
+0x400 + 0x40*s + 0x10*c     CMP_CTRL         [0] enable, [2:1] kind, [13:8] field, [16] any occurrence, [23:20] occurrence, [24] format
 0x404 + 0x40*s + 0x10*c     CMP_A            [31:0]
 0x408 + 0x40*s + 0x10*c     CMP_B            [31:0]
 0x500 + 0x10*k              COND_CTRL        [0] enable, [1] top AND, [7:4] slot mask, [9:8] qualifier mask
@@ -580,9 +696,36 @@ Id     Name                 Kind    Meaning
 5      UART_BREAK           error   all bits and stop bit low
 8      SPI_WORD             field   one word
 9      SPI_CS_ABORT         error   CS released mid-word
-12-18  I2C_*                        reserved, not built
-20-28  LIN_*                        reserved, not built
-32-45  CAN_*                        reserved, not built
+12     I2C_START            event   START marker
+13     I2C_RESTART          event   repeated START marker
+14     I2C_STOP             event   STOP marker
+15     I2C_ADDR             field   7- or 10-bit address
+16     I2C_RW               field   read/write bit
+17     I2C_ACK              field   acknowledge bit
+18     I2C_DATA             field   data byte
+20     LIN_BREAK            event   break end, frame start
+21     LIN_SYNC             field   sync byte
+22     LIN_PID              field   protected identifier
+23     LIN_DATA             field   data byte
+24     LIN_CHECKSUM         field   checksum byte
+25     LIN_SYNC_ERR         error   sync byte not 0x55
+26     LIN_PARITY_ERR       error   identifier parity
+27     LIN_CHECKSUM_ERR     error   checksum mismatch
+28     LIN_FRAME_ERR        error   stop bit low
+32     CAN_SOF              field   start of frame
+33     CAN_ID               field   identifier, 11 or 29 bits
+34     CAN_RTR              field   remote request bit
+35     CAN_IDE              field   identifier extension bit
+36     CAN_DLC              field   data length code
+37     CAN_DATA             field   data byte
+38     CAN_CRC              field   CRC sequence
+39     CAN_ACK              field   ACK slot
+40     CAN_EOF              field   end of frame
+41     CAN_STUFF_ERR        error   stuff violation
+42     CAN_CRC_ERR          error   CRC mismatch
+43     CAN_FORM_ERR         error   fixed-form bit dominant
+44     CAN_ACK_ERR          error   ACK slot recessive
+45     CAN_SRR              field   substitute remote request bit
 56     BITRATE_ERR          error   decision dropped by the floor
 60-61  QUAL0, QUAL1         source  qualifier events
 62-63  TIMER0, TIMER1       source  timer timeouts
