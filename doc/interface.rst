@@ -186,17 +186,30 @@ UART
   edge after its decision. When that stop bit was decided low (a break or
   framing error), hunting first waits for a sample with the line high.
 
-LIN and CAN
-  Not built yet. The rules are fixed here so that the model and tests can be
-  written ahead.
+  After a restart the first frame needs an idle line. With ``F`` the frame
+  length in bits (``1 + data + parity + stop``), a falling edge at sample ``e``
+  can start the first frame only when the line is high at every sample from
+  ``a`` to ``e - 1`` and ``e - a >= floor(F * T)``, where ``a`` is the later of
+  the first sample of the restart word and the last rising edge. This keeps a
+  slot that restarts in mid-frame from decoding the rest of that frame. Later
+  frames follow the hunting rule above without this wait.
 
-  - LIN uses the UART timing with 8 data bits, no parity and one stop bit. A
-    break is a low period of at least 13 bit periods. Its end (the rising
-    edge) gives a break-end marker and bitrec hunts for the sync field.
-  - CAN hard-syncs on a falling (recessive-to-dominant) edge from hunting, and
-    later on a falling edge that follows at least 9 consecutive recessive
-    decisions. All other falling edges are resync edges. Rising edges never
-    resync. Decisions continue bit after bit.
+LIN
+  LIN runs the UART rules with 8 data bits, no parity and one stop bit,
+  whatever the UART fields say, and without the idle wait after a restart. In
+  addition every low period of the data line is measured. When the line rises
+  at sample ``r`` after a low period that began with a falling edge at sample
+  ``f``, and ``r - f >= 13 T`` (``T`` with its fraction), a break-end marker is
+  placed at ``r``. A low period that began before the restart word is not
+  measured. Decisions during a break follow the UART rules unchanged.
+
+CAN
+  CAN hard-syncs on the first falling (recessive-to-dominant) edge after a
+  restart, and later on a falling edge that follows at least 9 consecutive
+  recessive (1) decisions. All other falling edges in a resync window are
+  resync edges. Rising edges never resync. Decisions then continue bit after
+  bit without end, since bit recovery knows no frame length. The first
+  decision after a hard sync carries the frame-start flag.
 
 Synchronous modes (SPI, I2C)
   - SPI. The select line is active when its level equals the CS polarity. CS
@@ -618,7 +631,7 @@ Offset   Name            Access  Fields
 0x008    BUILD1          RO      [7:0] NUM_COUNTERS, [15:8] NUM_TIMERS, [23:16] NUM_CONDITIONS, [31:24] DECISION_LANES
 0x00C    CTRL            W1      [0] ARM, [1] DISARM
 0x010    MODE            SH      [0] SINGLE_SHOT
-0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state while ARMED, else 0
+0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state while ARMED, else 0, [11:8] slot s in RUN (bit 8 + s)
 0x018    ERROR           W1C     [0] COMMIT_REFUSED, [1] OVERRUN
 0x01C    ERROR_ADDR      RO      [11:0] lowest failing address of the last refused commit
 0x020    IRQ_STATUS      W1C     [0] SINGLE_TRIGGER, [2] COMMIT_REFUSED
