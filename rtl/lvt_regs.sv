@@ -28,15 +28,16 @@ module lvt_regs
     output logic             pslverr_o,
 
     // Status
-    input arm_state_e              arm_state_i,
-    input logic       [StateW-1:0] state_i,
-    input logic                    overrun_i,
-    input logic       [      31:0] trig_count_i,
-    input record_t                 last_record_i,
-    input logic                    last_valid_i,
-    input logic       [   TsW-1:0] rearm_ts_i,
-    input logic                    rearm_valid_i,
-    input logic                    single_trigger_i,
+    input arm_state_e                 arm_state_i,
+    input logic       [   StateW-1:0] state_i,
+    input logic                       overrun_i,
+    input logic       [         31:0] trig_count_i,
+    input record_t                    last_record_i,
+    input logic                       last_valid_i,
+    input logic       [      TsW-1:0] rearm_ts_i,
+    input logic                       rearm_valid_i,
+    input logic                       single_trigger_i,
+    input logic       [NUM_SLOTS-1:0] slot_run_i,
 
     // Active configuration
     output logic         [  NUM_CHANNELS-1:0][       GlitchW-1:0] glitch_o,
@@ -64,6 +65,8 @@ module lvt_regs
   localparam int unsigned IrqCommitRefused = 2;
   localparam int unsigned IrqW = 3;
   localparam logic [IrqW-1:0] IrqMask = 3'b101;
+  localparam int unsigned StatusStateLsb = 4;
+  localparam int unsigned StatusRunLsb = 8;
 
   // APB ACCESS
   logic                 ready_q;
@@ -277,7 +280,10 @@ module lvt_regs
       hit_mode:        global_rdata[0] = single_shot_sh_q;
       hit_status: begin
         global_rdata[1:0] = arm_state_i;
-        global_rdata[6:4] = state_i;
+        if (arm_state_i == ARM_ARMED) begin
+          global_rdata[StatusStateLsb+:StateW] = state_i;
+        end
+        global_rdata[StatusRunLsb+:NUM_SLOTS] = slot_run_i;
       end
       hit_error:       global_rdata[1:0] = {overrun_q, commit_refused_q};
       hit_error_addr:  global_rdata[AddrW-1:0] = error_addr_q;
@@ -294,7 +300,7 @@ module lvt_regs
   end
 
   assign pready_o  = ready_q;
-  assign prdata_o  = (psel_i && !pwrite_i) ? (global_rdata | config_rdata) : '0;
+  assign prdata_o  = read_en ? (global_rdata | config_rdata) : '0;
   assign pslverr_o = access && !(global_hit || config_hit);
 
   // REGISTERS
@@ -346,5 +352,11 @@ module lvt_regs
   `LVT_ASSERT(a_ready_stays, ready_q |=> ready_q)
   `LVT_ASSERT(a_apb_access_ends, access |=> !penable_i)
   `LVT_ASSERT(a_epoch_steps, $past(commit_o) |-> epoch_q == $past(epoch_q) + EpochW'(1))
+  `LVT_ASSERT(a_rdata_only_in_read, !read_en |-> prdata_o == '0)
+  `LVT_ASSERT(a_error_only_in_access, pslverr_o |-> access)
+  `LVT_ASSERT(a_overrun_set_wins, overrun_i |=> overrun_q)
+  `LVT_ASSERT(a_single_trigger_set_wins, single_trigger_i |=> irq_status_q[IrqSingleTrigger])
+  `LVT_ASSERT(a_irq_reserved, (irq_status_q & ~IrqMask) == '0 && (irq_enable_q & ~IrqMask) == '0)
+  `LVT_ASSERT(a_irq_registered, irq_q == $past(|(irq_status_q & irq_enable_q)))
 
 endmodule

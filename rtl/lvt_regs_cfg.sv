@@ -164,89 +164,119 @@ module lvt_regs_cfg
       .fail_addr_o  (fail_addr_o)
   );
 
-  // DECODE AND READ
+  // ADDRESS DECODE
+  logic [  NUM_CHANNELS-1:0]                                  glitch_hit;
+  logic [ NumQualifiers-1:0][      QualRegs-1:0]              qual_hit;
+  logic [     NUM_SLOTS-1:0][      SlotRegs-1:0]              slot_hit;
+  logic [     NUM_SLOTS-1:0][NumComparators-1:0][CmpRegs-1:0] cmp_hit;
+  logic [NUM_CONDITIONS-1:0][      CondRegs-1:0]              cond_hit;
+  logic [    NUM_STATES-1:0][   NumBranches-1:0]              branch_hit;
+  logic [  NUM_COUNTERS-1:0][   CounterRegs-1:0]              counter_hit;
+  logic [    NUM_TIMERS-1:0][     TimerRegs-1:0]              timer_hit;
+  logic [   HoldoffRegs-1:0]                                  holdoff_hit;
+
   always_comb begin
-    hit_o   = 1'b0;
-    rdata_o = '0;
-
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      if (word_addr_i == word_of(GlitchBase + GlitchStride * ch)) begin
-        hit_o   = 1'b1;
-        rdata_o = rdata_o | 32'(glitch_sh_q[ch]);
-      end
+      glitch_hit[ch] = word_addr_i == word_of(GlitchBase + GlitchStride * ch);
     end
-
     for (int q = 0; q < NumQualifiers; q++) begin
       for (int r = 0; r < QualRegs; r++) begin
-        if (word_addr_i == word_of(QualBase + QualStride * q + 4 * r)) begin
-          hit_o   = 1'b1;
-          rdata_o = rdata_o | qual_image(qual_sh_q[q], r);
-        end
+        qual_hit[q][r] = word_addr_i == word_of(QualBase + QualStride * q + 4 * r);
       end
     end
-
     for (int s = 0; s < NUM_SLOTS; s++) begin
       for (int r = 0; r < SlotRegs; r++) begin
-        if (word_addr_i == word_of(SlotBase + SlotStride * s + 4 * r)) begin
-          hit_o   = 1'b1;
-          rdata_o = rdata_o | slot_image(slot_sh_q[s], r);
-        end
+        slot_hit[s][r] = word_addr_i == word_of(SlotBase + SlotStride * s + 4 * r);
       end
       for (int c = 0; c < NumComparators; c++) begin
         for (int r = 0; r < CmpRegs; r++) begin
-          if (word_addr_i == word_of(CmpBase + CmpSlotStride * s + CmpStride * c + 4 * r)) begin
-            hit_o   = 1'b1;
-            rdata_o = rdata_o | cmp_image(cmp_sh_q[s][c], r);
-          end
+          cmp_hit[s][c][r] = word_addr_i ==
+              word_of(CmpBase + CmpSlotStride * s + CmpStride * c + 4 * r);
         end
       end
     end
-
     for (int k = 0; k < NUM_CONDITIONS; k++) begin
       for (int r = 0; r < CondRegs; r++) begin
-        if (word_addr_i == word_of(CondBase + CondStride * k + 4 * r)) begin
-          hit_o   = 1'b1;
-          rdata_o = rdata_o | cond_image(cond_sh_q[k], r);
-        end
+        cond_hit[k][r] = word_addr_i == word_of(CondBase + CondStride * k + 4 * r);
       end
     end
-
     for (int st = 0; st < NUM_STATES; st++) begin
       for (int b = 0; b < NumBranches; b++) begin
-        if (word_addr_i == word_of(BranchBase + BranchStateStride * st + BranchStride * b)) begin
-          hit_o   = 1'b1;
-          rdata_o = rdata_o | branch_image(branch_sh_q[st][b]);
-        end
+        branch_hit[st][b] = word_addr_i ==
+            word_of(BranchBase + BranchStateStride * st + BranchStride * b);
       end
     end
-
     for (int k = 0; k < NUM_COUNTERS; k++) begin
       for (int r = 0; r < CounterRegs; r++) begin
-        if (word_addr_i == word_of(CounterBase + CounterStride * k + 4 * r)) begin
-          hit_o   = 1'b1;
-          rdata_o = rdata_o | counter_image(counter_sh_q[k], r);
-        end
+        counter_hit[k][r] = word_addr_i == word_of(CounterBase + CounterStride * k + 4 * r);
       end
     end
-
     for (int k = 0; k < NUM_TIMERS; k++) begin
       for (int r = 0; r < TimerRegs; r++) begin
-        if (word_addr_i == word_of(TimerBase + TimerStride * k + 4 * r)) begin
-          hit_o   = 1'b1;
-          rdata_o = rdata_o | timer_image(timer_sh_q[k], r);
+        timer_hit[k][r] = word_addr_i == word_of(TimerBase + TimerStride * k + 4 * r);
+      end
+    end
+    for (int r = 0; r < HoldoffRegs; r++) begin
+      holdoff_hit[r] = word_addr_i == word_of(HoldoffBase + 4 * r);
+    end
+  end
+
+  assign hit_o = |{glitch_hit, qual_hit, slot_hit, cmp_hit, cond_hit, branch_hit, counter_hit,
+                   timer_hit, holdoff_hit};
+
+  // READ
+  always_comb begin
+    rdata_o = '0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (glitch_hit[ch]) rdata_o = rdata_o | 32'(glitch_sh_q[ch]);
+    end
+    for (int q = 0; q < NumQualifiers; q++) begin
+      for (int r = 0; r < QualRegs; r++) begin
+        if (qual_hit[q][r]) rdata_o = rdata_o | qual_image(qual_sh_q[q], r);
+      end
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      for (int r = 0; r < SlotRegs; r++) begin
+        if (slot_hit[s][r]) rdata_o = rdata_o | slot_image(slot_sh_q[s], r);
+      end
+      for (int c = 0; c < NumComparators; c++) begin
+        for (int r = 0; r < CmpRegs; r++) begin
+          if (cmp_hit[s][c][r]) rdata_o = rdata_o | cmp_image(cmp_sh_q[s][c], r);
         end
       end
     end
-
-    for (int r = 0; r < HoldoffRegs; r++) begin
-      if (word_addr_i == word_of(HoldoffBase + 4 * r)) begin
-        hit_o   = 1'b1;
-        rdata_o = rdata_o | holdoff_image(holdoff_sh_q, r);
+    for (int k = 0; k < NUM_CONDITIONS; k++) begin
+      for (int r = 0; r < CondRegs; r++) begin
+        if (cond_hit[k][r]) rdata_o = rdata_o | cond_image(cond_sh_q[k], r);
       end
+    end
+    for (int st = 0; st < NUM_STATES; st++) begin
+      for (int b = 0; b < NumBranches; b++) begin
+        if (branch_hit[st][b]) rdata_o = rdata_o | branch_image(branch_sh_q[st][b]);
+      end
+    end
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      for (int r = 0; r < CounterRegs; r++) begin
+        if (counter_hit[k][r]) rdata_o = rdata_o | counter_image(counter_sh_q[k], r);
+      end
+    end
+    for (int k = 0; k < NUM_TIMERS; k++) begin
+      for (int r = 0; r < TimerRegs; r++) begin
+        if (timer_hit[k][r]) rdata_o = rdata_o | timer_image(timer_sh_q[k], r);
+      end
+    end
+    for (int r = 0; r < HoldoffRegs; r++) begin
+      if (holdoff_hit[r]) rdata_o = rdata_o | holdoff_image(holdoff_sh_q, r);
     end
   end
 
   // SHADOW WRITES
+  // The read word of the addressed register is its current image, so one byte merge
+  // serves every register.
+  logic [31:0] merged;
+
+  assign merged = merge(rdata_o, wdata_i, strb_i);
+
   always_comb begin
     glitch_sh_d  = glitch_sh_q;
     qual_sh_d    = qual_sh_q;
@@ -260,78 +290,45 @@ module lvt_regs_cfg
 
     if (write_en_i) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        if (word_addr_i == word_of(GlitchBase + GlitchStride * ch) && strb_i[0]) begin
-          glitch_sh_d[ch] = wdata_i[GlitchW-1:0];
-        end
+        if (glitch_hit[ch]) glitch_sh_d[ch] = merged[GlitchW-1:0];
       end
-
       for (int q = 0; q < NumQualifiers; q++) begin
         for (int r = 0; r < QualRegs; r++) begin
-          if (word_addr_i == word_of(QualBase + QualStride * q + 4 * r)) begin
-            qual_sh_d[q] = qual_write(
-                qual_sh_q[q], r, merge(qual_image(qual_sh_q[q], r), wdata_i, strb_i), ChannelMask);
-          end
+          if (qual_hit[q][r]) qual_sh_d[q] = qual_write(qual_sh_q[q], r, merged, ChannelMask);
         end
       end
-
       for (int s = 0; s < NUM_SLOTS; s++) begin
         for (int r = 0; r < SlotRegs; r++) begin
-          if (word_addr_i == word_of(SlotBase + SlotStride * s + 4 * r)) begin
-            slot_sh_d[s] =
-                slot_write(slot_sh_q[s], r, merge(slot_image(slot_sh_q[s], r), wdata_i, strb_i));
-          end
+          if (slot_hit[s][r]) slot_sh_d[s] = slot_write(slot_sh_q[s], r, merged);
         end
         for (int c = 0; c < NumComparators; c++) begin
           for (int r = 0; r < CmpRegs; r++) begin
-            if (word_addr_i == word_of(CmpBase + CmpSlotStride * s + CmpStride * c + 4 * r)) begin
-              cmp_sh_d[s][c] = cmp_write(cmp_sh_q[s][c], r,
-                                         merge(cmp_image(cmp_sh_q[s][c], r), wdata_i, strb_i));
-            end
+            if (cmp_hit[s][c][r]) cmp_sh_d[s][c] = cmp_write(cmp_sh_q[s][c], r, merged);
           end
         end
       end
-
       for (int k = 0; k < NUM_CONDITIONS; k++) begin
         for (int r = 0; r < CondRegs; r++) begin
-          if (word_addr_i == word_of(CondBase + CondStride * k + 4 * r)) begin
-            cond_sh_d[k] = cond_write(
-                cond_sh_q[k], r, merge(cond_image(cond_sh_q[k], r), wdata_i, strb_i), SlotMask);
-          end
+          if (cond_hit[k][r]) cond_sh_d[k] = cond_write(cond_sh_q[k], r, merged, SlotMask);
         end
       end
-
       for (int st = 0; st < NUM_STATES; st++) begin
         for (int b = 0; b < NumBranches; b++) begin
-          if (word_addr_i == word_of(BranchBase + BranchStateStride * st + BranchStride * b)) begin
-            branch_sh_d[st][b] =
-                branch_write(merge(branch_image(branch_sh_q[st][b]), wdata_i, strb_i));
-          end
+          if (branch_hit[st][b]) branch_sh_d[st][b] = branch_write(merged);
         end
       end
-
       for (int k = 0; k < NUM_COUNTERS; k++) begin
         for (int r = 0; r < CounterRegs; r++) begin
-          if (word_addr_i == word_of(CounterBase + CounterStride * k + 4 * r)) begin
-            counter_sh_d[k] = counter_write(
-                counter_sh_q[k], r, merge(counter_image(counter_sh_q[k], r), wdata_i, strb_i));
-          end
+          if (counter_hit[k][r]) counter_sh_d[k] = counter_write(counter_sh_q[k], r, merged);
         end
       end
-
       for (int k = 0; k < NUM_TIMERS; k++) begin
         for (int r = 0; r < TimerRegs; r++) begin
-          if (word_addr_i == word_of(TimerBase + TimerStride * k + 4 * r)) begin
-            timer_sh_d[k] = timer_write(timer_sh_q[k], r,
-                                        merge(timer_image(timer_sh_q[k], r), wdata_i, strb_i));
-          end
+          if (timer_hit[k][r]) timer_sh_d[k] = timer_write(timer_sh_q[k], r, merged);
         end
       end
-
       for (int r = 0; r < HoldoffRegs; r++) begin
-        if (word_addr_i == word_of(HoldoffBase + 4 * r)) begin
-          holdoff_sh_d = holdoff_write(holdoff_sh_q, r,
-                                       merge(holdoff_image(holdoff_sh_q, r), wdata_i, strb_i));
-        end
+        if (holdoff_hit[r]) holdoff_sh_d = holdoff_write(holdoff_sh_q, r, merged);
       end
     end
   end
@@ -415,6 +412,8 @@ module lvt_regs_cfg
   // ASSERTIONS
   `LVT_ASSERT(a_commit_legal, commit_i |-> legal_o)
   `LVT_ASSERT(a_hit_in_config_space, hit_o |-> word_addr_i >= word_of(GlitchBase))
+  `LVT_ASSERT(a_one_register_hit, $onehot0({glitch_hit, qual_hit, slot_hit, cmp_hit, cond_hit,
+                                            branch_hit, counter_hit, timer_hit, holdoff_hit}))
   `LVT_ASSERT(a_active_holds, !$past(commit_i) |-> slot_act_q == $past(slot_act_q))
 
 endmodule

@@ -116,7 +116,7 @@ class regs_ref;
       add('h21C + 'h40 * s, "SLOT_SPI", SH, 32'hF3F, 8);
       add('h220 + 'h40 * s, "SLOT_EXT", SH, 32'h1, 0);
       for (int c = 0; c < 4; c++) begin
-        add('h400 + 'h40 * s + 'h10 * c, "CMP_CTRL", SH, 32'h00F1_3F07, 0);
+        add('h400 + 'h40 * s + 'h10 * c, "CMP_CTRL", SH, 32'h01F1_3F07, 0);
         add('h404 + 'h40 * s + 'h10 * c, "CMP_A", SH, 32'hFFFF_FFFF, 0);
         add('h408 + 'h40 * s + 'h10 * c, "CMP_B", SH, 32'hFFFF_FFFF, 0);
       end
@@ -304,7 +304,10 @@ module tb_regs
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Reset falls just after time 0 so that the asynchronous reset sees an edge.
+  initial #1 rst_n = 1'b0;
 
   always #5 clk = !clk;
 
@@ -321,6 +324,7 @@ module tb_regs
   logic         [           TsW-1:0]                     rearm_ts;
   logic                                                  rearm_valid;
   logic                                                  single_trigger;
+  logic         [     NUM_SLOTS-1:0]                     slot_run;
 
   logic         [  NUM_CHANNELS-1:0][       GlitchW-1:0] glitch_cfg;
   qual_cfg_t    [ NumQualifiers-1:0]                     qual_cfg;
@@ -366,6 +370,7 @@ module tb_regs
       .rearm_ts_i      (rearm_ts),
       .rearm_valid_i   (rearm_valid),
       .single_trigger_i(single_trigger),
+      .slot_run_i      (slot_run),
       .glitch_o        (glitch_cfg),
       .qual_cfg_o      (qual_cfg),
       .slot_cfg_o      (slot_cfg),
@@ -480,6 +485,7 @@ module tb_regs
           w[13:8]  = cmp_cfg[s][c].field;
           w[16]    = cmp_cfg[s][c].occ_any;
           w[23:20] = cmp_cfg[s][c].occurrence;
+          w[24]    = cmp_cfg[s][c].format;
         end
         'h4: w = cmp_cfg[s][c].a;
         'h8: w = cmp_cfg[s][c].b;
@@ -878,8 +884,17 @@ module tb_regs
     seq_state  = 3'd5;
     trig_count = 32'hDEAD_0001;
     #1;
-    expect_read('h014, 32'h52, "STATUS");
+    expect_read('h014, 32'h02, "STATUS state reads 0 outside ARMED");
     expect_read('h028, 32'hDEAD_0001, "TRIG_COUNT");
+    arm_state = ARM_ARMED;
+    slot_run  = '1;
+    #1;
+    expect_read('h014, 32'h51 | (((32'd1 << NUM_SLOTS) - 1) << 8), "STATUS armed, all slots run");
+    arm_state = ARM_DONE;
+    slot_run  = NUM_SLOTS'(1 << (NUM_SLOTS - 1));
+    #1;
+    expect_read('h014, 32'h03 | (32'd1 << (7 + NUM_SLOTS)), "STATUS done, last slot runs");
+    slot_run = '0;
 
     // Sticky overrun
     @(posedge clk);
@@ -918,6 +933,77 @@ module tb_regs
     @(negedge clk);
     check(!irq, "irq off after clear");
   endtask
+
+  // A hardware set in the clock of the clearing write wins.
+  task automatic test_w1c_collision();
+    write('h018, 32'h3);
+    write('h020, 32'h7);
+    write('h024, 32'h1);
+    fork
+      write('h018, 32'h2);
+      begin
+        @(negedge clk);
+        overrun = 1;
+        @(negedge clk);
+        overrun = 0;
+      end
+    join
+    expect_read('h018, 32'h2, "OVERRUN set in the clock of its clear stays set");
+    write('h018, 32'h2);
+    expect_read('h018, 32'h0, "OVERRUN clears without a set");
+
+    fork
+      write('h020, 32'h1);
+      begin
+        @(negedge clk);
+        single_trigger = 1;
+        @(negedge clk);
+        single_trigger = 0;
+      end
+    join
+    expect_read('h020, 32'h1, "SINGLE_TRIGGER set in the clock of its clear stays set");
+    check(irq, "irq stays on through the collision");
+    write('h020, 32'h1);
+    expect_read('h020, 32'h0, "SINGLE_TRIGGER clears without a set");
+    @(negedge clk);
+    check(!irq, "irq off after the clear");
+    write('h024, 32'h0);
+  endtask
+
+  // Transfers with no idle cycle between them, so a commit directly follows its writes.
+  int idle_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !bus.psel) idle_cycles++;
+  end
+
+  task automatic test_back_to_back();
+    int idle_before;
+    idle_before = idle_cycles;
+    write('h200, 32'h7);
+    arm_and_check("ARM straight after an illegal write");
+    write('h200, 32'h1);
+    arm_and_check("ARM straight after the repair");
+    write('h404, 32'hA5A5_5A5A);
+    expect_read('h404, 32'hA5A5_5A5A, "read straight after a write");
+    write('h200, 32'h0);
+    arm_and_check("ARM straight after a second write");
+    check(idle_cycles == idle_before, "transfers ran back to back");
+    check_active("after back-to-back commits");
+  endtask
+
+  // Bus rules watched on every clock
+  int bus_violations = 0;
+
+  always @(posedge clk) begin
+    if ((!(bus.psel && bus.penable && !bus.pwrite) && bus.prdata != 0) ||
+        (!(bus.psel && bus.penable) && bus.pslverr) || (!rst_n && bus.pready)) begin
+      bus_violations++;
+      $display("bus rule broken at %0t: psel %0d penable %0d pwrite %0d prdata 0x%08h pslverr %0d",
+               $time, bus.psel, bus.penable, bus.pwrite, bus.prdata, bus.pslverr,
+               " pready %0d rst_n %0d", bus.pready, rst_n);
+    end
+  end
 
   task automatic test_snapshots();
     bit [31:0] data;
@@ -1009,7 +1095,12 @@ module tb_regs
     rearm_ts = 0;
     rearm_valid = 0;
     single_trigger = 0;
+    slot_run = 0;
   endtask
+
+  `include "tb_regs_header.svh"
+
+  string header_path;
 
   initial begin
     ref_map = new(
@@ -1034,6 +1125,12 @@ module tb_regs
     rst_n = 1;
     @(negedge clk);
 
+    if ($value$plusargs("HEADER=%s", header_path)) begin
+      header_check(header_path);
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+
     test_reset_values();
     test_access_types();
     test_strobes();
@@ -1043,9 +1140,14 @@ module tb_regs
     expected_epoch = 0;
     test_commit_rules();
     test_control();
+    test_back_to_back();
     test_status();
+    test_w1c_collision();
     test_snapshots();
     test_reset_mid_traffic();
+    check(bus_violations == 0, $sformatf(
+          "%0d clocks with read data outside a read, an error outside an access or ready in reset",
+          bus_violations));
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
