@@ -556,8 +556,9 @@ Commit, arm and flush
   the active set in one clock and the engine arms. When any is illegal, the
   commit is refused: the active set and the arm state do not change,
   ``ERROR.COMMIT_REFUSED`` and ``IRQ_STATUS.COMMIT_REFUSED`` are set, and
-  ``ERROR_ADDR`` holds the lowest address among the failing rules. A rule
-  that spans several registers is charged to its lowest-addressed register.
+  ``ERROR_ADDR`` holds the lowest address among the failing rules. Nothing
+  is flushed by a refused commit. A rule that spans several registers is
+  charged to its lowest-addressed register.
   The period range, ``SP < T`` and ``T - SJW >= 6.0`` report ``SLOT_PERIOD``,
   ``SP >= 1.0`` reports ``SLOT_SAMPLE``, and a 40-bit length reports its
   ``_LEN_LO`` register. ``ERROR_ADDR`` keeps its value until the next refused
@@ -582,8 +583,10 @@ Commit ranges (a field outside its range refuses the commit):
 - ``SLOT_PROTO.proto <= 5``. Period ``8.0 <= T <= 2^24``. Sample point
   ``1.0 <= SP < T``. ``T - SJW >= 6.0``. UART data bits 5 to 9, parity ``<= 4``.
   SPI word bits 4 to 32. These are checked whatever the protocol.
-- ``CMP_CTRL.field`` is a field id defined in ``lvt_pkg`` (reserved ids and
-  ``FIELD_NONE`` included).
+- ``CMP_CTRL.field`` is a field id of the Field ids table (``FIELD_NONE``
+  included). The other ids are refused.
+- Single-bit fields (enables, inversions, ``CMP_CTRL.format`` and the like)
+  and the value fields of comparators and qualifiers take any value.
 - Every field of every instance that the build has is checked, enabled or
   not. The exceptions are the window timer of a branch, checked only when a
   window is set, and mask bits of instances that the build lacks, which are
@@ -610,8 +613,8 @@ APB
   W1C). ``CTRL`` acts only when ``pstrb_i[0]`` is set.
 - When hardware sets a W1C bit in the clock in which software clears it, the
   bit stays set.
-- ``prdata_o`` is 0 outside read transfers, and ``pslverr_o`` is asserted only
-  in the access phase.
+- ``prdata_o`` is 0 except in the access phase of a read, and ``pslverr_o`` is
+  asserted only in the access phase.
 - ``pprot_i`` is ignored.
 
 Register map
@@ -631,10 +634,10 @@ Offset   Name            Access  Fields
 0x008    BUILD1          RO      [7:0] NUM_COUNTERS, [15:8] NUM_TIMERS, [23:16] NUM_CONDITIONS, [31:24] DECISION_LANES
 0x00C    CTRL            W1      [0] ARM, [1] DISARM
 0x010    MODE            SH      [0] SINGLE_SHOT
-0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state while ARMED, else 0, [11:8] slot s in RUN (bit 8 + s)
+0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state while ARMED, else 0, [11:8] RUN, bit 8 + s set while slot s runs
 0x018    ERROR           W1C     [0] COMMIT_REFUSED, [1] OVERRUN
 0x01C    ERROR_ADDR      RO      [11:0] lowest failing address of the last refused commit
-0x020    IRQ_STATUS      W1C     [0] SINGLE_TRIGGER, [2] COMMIT_REFUSED
+0x020    IRQ_STATUS      W1C     [0] SINGLE_TRIGGER, [2] COMMIT_REFUSED (bit 1 is kept for the self-test)
 0x024    IRQ_ENABLE      RW      same bits as IRQ_STATUS
 0x028    TRIG_COUNT      RO      triggers since reset, wrapping
 0x030    LAST_TS_LO      RO      timestamp [31:0] of the last trigger (read takes a snapshot)
@@ -651,6 +654,14 @@ are 0 until the first snapshot. ``STATUS`` and the live words follow the
 sequencer output stage, so they lag the sample port by the pipeline.
 ``irq_o`` is ``IRQ_STATUS & IRQ_ENABLE`` reduced by OR, registered.
 ``IRQ_STATUS.SINGLE_TRIGGER`` is set by a trigger in single-shot mode.
+
+A slot runs when it is not idle (see Slot activity). The ``RUN`` bits are
+decided from the active configuration, so they change in the clock after a
+commit, ahead of the words of the new epoch.
+
+Bits that belong to a slot or channel that the build does not have are
+reserved. This covers ``STATUS.RUN``, ``QUAL_MASK``, the slot mask of
+``COND_CTRL`` and the slot fields of ``COND_SLOTS``.
 
 Configuration registers (all SH). Instance addresses step as shown.
 
