@@ -27,7 +27,7 @@ build_tb() {
   done
   mkdir -p "$dir"
   verilator --binary --timing --assert -j 1 --x-assign unique --x-initial unique \
-    --timescale 1ns/1ps $waivers --top-module tb_regs $params -Irtl -Idv/unit/regs \
+    --timescale 1ns/1ps $waivers --top-module tb_regs $params -Irtl \
     --Mdir "$dir/obj" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     rtl/lvt_pkg.sv rtl/lvt_regs_pkg.sv rtl/lvt_regs_check.sv rtl/lvt_regs_cfg.sv \
     rtl/lvt_regs.sv dv/unit/regs/tb_regs.sv >"$dir/build.log" 2>&1
