@@ -3,7 +3,7 @@
 
 #include <stdint.h>
 
-/* Build limits (large build; BUILD0 and BUILD1 give the counts of a build) */
+/* Build limits of the large build. BUILD0 and BUILD1 give the counts of a build. */
 #define LVT_MAX_CHANNELS 16u
 #define LVT_MAX_SLOTS 4u
 #define LVT_MAX_STATES 8u
@@ -82,7 +82,7 @@
 #define LVT_BUILD1_DECISION_LANES_SHIFT 24u
 #define LVT_BUILD1_DECISION_LANES_MASK 0xFF000000u
 
-/* CTRL (acts only when byte 0 is strobed; ARM with DISARM acts as DISARM) */
+/* CTRL acts only when byte 0 is strobed, and ARM with DISARM acts as DISARM. */
 #define LVT_CTRL_ARM_SHIFT 0u
 #define LVT_CTRL_ARM_MASK 0x00000001u
 #define LVT_CTRL_DISARM_SHIFT 1u
@@ -127,7 +127,7 @@
 #define LVT_TRIG_COUNT_SHIFT 0u
 #define LVT_TRIG_COUNT_MASK 0xFFFFFFFFu
 
-/* Last trigger; reading LAST_TS_LO takes the snapshot read by LAST_TS_HI and LAST_INFO */
+/* Last trigger. Reading LAST_TS_LO takes the snapshot read by LAST_TS_HI and LAST_INFO. */
 #define LVT_LAST_TS_LO_SHIFT 0u
 #define LVT_LAST_TS_LO_MASK 0xFFFFFFFFu
 #define LVT_LAST_TS_HI_SHIFT 0u
@@ -142,7 +142,7 @@
 #define LVT_LAST_INFO_VALID_SHIFT 31u
 #define LVT_LAST_INFO_VALID_MASK 0x80000000u
 
-/* Last re-arm; reading REARM_TS_LO takes the snapshot read by REARM_TS_HI */
+/* Last re-arm. Reading REARM_TS_LO takes the snapshot read by REARM_TS_HI. */
 #define LVT_REARM_TS_LO_SHIFT 0u
 #define LVT_REARM_TS_LO_MASK 0xFFFFFFFFu
 #define LVT_REARM_TS_HI_SHIFT 0u
