@@ -85,6 +85,7 @@ module lvt_top
   logic         [           TsW-1:0]                     rearm_ts;
   logic                                                  rearm_valid;
   logic                                                  single_trigger;
+  logic         [     NUM_SLOTS-1:0]                     slot_enable;
 
   lvt_regs #(
       .NUM_CHANNELS  (NUM_CHANNELS),
@@ -117,6 +118,7 @@ module lvt_top
       .rearm_ts_i      (rearm_ts),
       .rearm_valid_i   (rearm_valid),
       .single_trigger_i(single_trigger),
+      .slot_run_i      (slot_enable),
       .glitch_o        (glitch_cfg),
       .qual_cfg_o      (qual_cfg),
       .slot_cfg_o      (slot_cfg),
@@ -162,7 +164,6 @@ module lvt_top
   );
 
   // SLOTS
-  logic [NUM_SLOTS-1:0] slot_enable;
   word_tag_t [NUM_SLOTS-1:0] fe_tag;
   fe_lane_t [NUM_SLOTS-1:0][DECISION_LANES-1:0] fe_lane;
   fe_marker_t [NUM_SLOTS-1:0][NumMarkers-1:0] fe_marker;
