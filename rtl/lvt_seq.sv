@@ -49,8 +49,6 @@ module lvt_seq
   localparam int unsigned TargetW = (StateW > CondW) ? StateW : CondW;
   localparam int unsigned EntryW = 1 + PosW + 1 + TargetW;
   localparam int unsigned CondSlots = 2 ** CondW;
-  localparam int unsigned StateSlots = 2 ** StateW;
-  localparam int unsigned PosSlots = 2 ** PosW;
   localparam logic [CntW-1:0] LeftNone = CntW'(SPC + 1);
   localparam logic [TimeW-1:0] SpcTime = TimeW'(SPC);
 
@@ -123,6 +121,14 @@ module lvt_seq
       .entry_o(table_d)
   );
 
+  // The loop reads its configuration from a local copy, one clock behind the active set, so
+  // that no configuration wire enters the loop late. Words of a new epoch reach the loop
+  // many clocks after the commit, so they always see the copy of their own configuration.
+  branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_q;
+  counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_q;
+  timer_cfg_t [NUM_TIMERS-1:0] timer_cfg_q;
+  logic hold_by_events_q;
+
   word_tag_t tag_a_q;
   logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_a_q;
   logic [NUM_COUNTERS-1:0][SPC-1:0] count_fire_a_q;
@@ -144,6 +150,10 @@ module lvt_seq
       source_a_q <= '0;
       field_a_q <= {(NUM_CONDITIONS * SPC) {FIELD_NONE}};
       table_a_q <= '0;
+      branch_cfg_q <= '0;
+      counter_cfg_q <= '0;
+      timer_cfg_q <= '0;
+      hold_by_events_q <= 1'b0;
     end else begin
       tag_a_q <= tag_i;
       fire_a_q <= fire_i;
@@ -154,22 +164,27 @@ module lvt_seq
       source_a_q <= source_i;
       field_a_q <= field_i;
       table_a_q <= table_d;
+      branch_cfg_q <= branch_cfg_i;
+      counter_cfg_q <= counter_cfg_i;
+      timer_cfg_q <= timer_cfg_i;
+      hold_by_events_q <= holdoff_cfg_i.by_events;
     end
   end
 
   // STAGE B: SEQUENCER LOOP
 
+  // Steps carry one-hot positions and states, so the next lookup needs no decoder. A step
+  // with no branch has no position bit, and a trigger enters no state, which ends the chain.
   typedef struct packed {
-    logic              valid;
-    logic [SPC-1:0]    at;         // branch position, one-hot
-    logic              trigger;
-    logic [StateW-1:0] next;
-    logic              src_timer;
-    logic [CondW-1:0]  src_index;
+    logic [SPC-1:0]        at;         // branch position
+    logic [NUM_STATES-1:0] next;       // entered state
+    logic                  trigger;
+    logic                  src_timer;
+    logic [CondW-1:0]      src_index;
   } step_t;
 
   arm_state_e arm_q, arm_d;
-  logic [StateW-1:0] state_q, state_d;
+  logic [NUM_STATES-1:0] state_q, state_d;  // one-hot
   logic fresh_q, fresh_d;  // state entered at sample 0 of the next valid word
 
   // The wide values are kept as a base and a small pending term, and the pending term is
@@ -194,44 +209,43 @@ module lvt_seq
   logic word_ok;
   assign word_ok = tag_a_q.valid && (tag_a_q.epoch == epoch_i) && !commit_i && !disarm_i;
 
-  // Table rows
-  entry_t [StateSlots-1:0][PosSlots-1:0] table_pad;
+  // Table entries in one-hot form
+  // The decoders sit between the table register and the lookups, off the loop path.
+  step_t [NUM_STATES-1:0][SPC-1:0] table_hot;
 
   always_comb begin
-    table_pad = '0;
     for (int s = 0; s < NUM_STATES; s++) begin
       for (int r = 0; r < SPC; r++) begin
-        table_pad[s][r] = table_a_q[s][r];
+        entry_t entry;
+        entry = table_a_q[s][r];
+        table_hot[s][r] = '0;
+        for (int p = 0; p < SPC; p++) begin
+          table_hot[s][r].at[p] = entry.valid && (entry.pos == PosW'(p));
+        end
+        for (int n = 0; n < NUM_STATES; n++) begin
+          table_hot[s][r].next[n] = entry.valid && !entry.trigger
+              && (StateW'(entry.target) == StateW'(n));
+        end
+        table_hot[s][r].trigger = entry.valid && entry.trigger;
+        table_hot[s][r].src_index = CondW'(entry.target);
       end
     end
   end
 
-  // The table is addressed by one-hot state and entry position, so each lookup is one
-  // AND-OR level over the entries instead of a chain of binary multiplexers.
-  function automatic step_t lookup(input logic [StateW-1:0] state, input logic [SPC-1:0] entry);
-    logic [NUM_STATES-1:0] state_hot;
-    entry_t picked;
-    for (int s = 0; s < NUM_STATES; s++) begin
-      state_hot[s] = state == StateW'(s);
-    end
-    picked = '0;
+  // Each lookup is one AND-OR level over the entries, selected by state and entry position.
+  function automatic step_t lookup(input logic [NUM_STATES-1:0] state,
+                                   input logic [SPC-1:0] entry);
+    lookup = '0;
     for (int s = 0; s < NUM_STATES; s++) begin
       for (int r = 0; r < SPC; r++) begin
-        picked = picked | (table_pad[s][r] & {EntryW{state_hot[s] && entry[r]}});
+        lookup = lookup | (table_hot[s][r] & {$bits(step_t) {state[s] && entry[r]}});
       end
     end
-    lookup.valid = picked.valid;
-    for (int p = 0; p < SPC; p++) begin
-      lookup.at[p] = picked.pos == PosW'(p);
-    end
-    lookup.trigger = picked.trigger;
-    lookup.next = StateW'(picked.target);
-    lookup.src_timer = 1'b0;
-    lookup.src_index = CondW'(picked.target);
   endfunction
 
   // First step of a carried-over state
   step_t first_step;
+  logic  first_valid;
 
   lvt_seq_first #(
       .NUM_STATES(NUM_STATES),
@@ -242,10 +256,10 @@ module lvt_seq
   ) u_first (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .state_i(state_q),
-      .branch_cfg_i(branch_cfg_i),
-      .counter_cfg_i(counter_cfg_i),
-      .timer_cfg_i(timer_cfg_i),
+      .state_hot_i(state_q),
+      .branch_cfg_i(branch_cfg_q),
+      .counter_cfg_i(counter_cfg_q),
+      .timer_cfg_i(timer_cfg_q),
       .fire_i(fire_a_q),
       .count_fire_i(count_fire_a_q),
       .count_prefix_i(count_prefix_a_q),
@@ -253,10 +267,10 @@ module lvt_seq
       .timer_here_i(timer_here_q),
       .timer_pos_i(timer_pos_q),
       .timer_passed_i(timer_passed_q),
-      .valid_o(first_step.valid),
+      .valid_o(first_valid),
       .at_o(first_step.at),
       .trigger_o(first_step.trigger),
-      .next_o(first_step.next),
+      .next_hot_o(first_step.next),
       .src_timer_o(first_step.src_timer),
       .src_index_o(first_step.src_index)
   );
@@ -286,7 +300,7 @@ module lvt_seq
     floor_ok  = hold_passed_q || hold_here_q;
     floor_pos = hold_passed_q ? '0 : hold_pos_q;
 
-    if (holdoff_cfg_i.by_events) begin
+    if (hold_by_events_q) begin
       hold_exit = event_ok && floor_ok;
       hold_exit_pos = (event_pos > EntryPosW'(floor_pos)) ? event_pos[PosW-1:0] : floor_pos;
     end else begin
@@ -299,108 +313,51 @@ module lvt_seq
   end
 
   // Loop: the first step from registered values, then table lookups
-  logic loop_run;
   logic loop_rearm;
   step_t [SeqSteps:0] chain;
-  logic [SeqSteps:0] chain_alive;
-  logic [SeqSteps:0] chain_taken;
+  logic [SeqSteps:1] chain_taken;
   logic [SeqSteps:0] chain_advance;
-  logic [SeqSteps:0] chain_last;
   logic [SeqSteps:0] chain_trigger;
-  logic [SeqSteps:0][StateW-1:0] chain_state;  // state in which the step is taken
+  logic [SeqSteps:0][NUM_STATES-1:0] chain_state;  // state in which the step is taken
 
-  step_t step_start;
+  step_t chain_start;
 
   always_comb begin
-    logic [SPC-1:0] entry;
-    loop_run = 1'b0;
-    loop_rearm = 1'b0;
-    entry = '0;
-    unique case (arm_q)
-      ARM_ARMED: begin
-        loop_run = 1'b1;
-        entry[0] = 1'b1;
-      end
-      ARM_HOLDOFF: begin
-        loop_run = hold_exit;
-        loop_rearm = hold_exit;
-        entry = hold_exit_hot;
-      end
-      default: ;
-    endcase
+    loop_rearm = (arm_q == ARM_HOLDOFF) && hold_exit;
     if (arm_q == ARM_ARMED && !fresh_q) begin
-      step_start = first_step;
+      chain_start = first_step;
     end else begin
-      step_start = lookup(state_q, entry);
+      chain_start = lookup(state_q, (arm_q == ARM_ARMED) ? SPC'(1) : hold_exit_hot);
     end
   end
 
-  assign chain[0] = step_start;
-  assign chain_alive[0] = loop_run;
+  assign chain[0] = (arm_q == ARM_ARMED || loop_rearm) ? chain_start : '0;
+
   assign chain_state[0] = state_q;
 
-  // A re-arm is the first taken branch of its word, so the table steps start one later.
-  logic [SeqSteps:0] chain_overrun;
+  // A re-arm is the first taken branch of its word, so it leaves one step less for the table.
+  logic loop_overrun;
+  step_t [SeqSteps:1] found;
 
   for (genvar i = 0; i <= SeqSteps; i++) begin : g_chain
-    logic room;
-
     if (i > 0) begin : g_lookup
-      assign chain[i] = lookup(chain[i-1].next, {chain[i-1].at[SPC-2:0], 1'b0});
-      assign chain_alive[i] = chain_advance[i-1];
+      assign found[i] = lookup(chain[i-1].next, {chain[i-1].at[SPC-2:0], 1'b0});
       assign chain_state[i] = chain[i-1].next;
     end
-
-    assign room = loop_rearm ? (i < SeqSteps - 1) : (i < SeqSteps);
-    assign chain_taken[i] = chain_alive[i] && chain[i].valid && room;
-    assign chain_trigger[i] = chain_taken[i] && chain[i].trigger;
-    assign chain_advance[i] = chain_taken[i] && !chain[i].trigger;
-    assign chain_overrun[i] = chain_alive[i] && chain[i].valid && !room;
-
-    if (i < SeqSteps) begin : g_more
-      assign chain_last[i] = chain_advance[i] && !chain_advance[i+1];
-    end else begin : g_end
-      assign chain_last[i] = chain_advance[i];
+    if (i == SeqSteps) begin : g_over
+      assign chain[i] = '0;
+      assign loop_overrun = (|found[i].at) || (loop_rearm && (|found[i-1].at));
+    end else if (i == SeqSteps - 1) begin : g_room
+      assign chain[i] = loop_rearm ? '0 : found[i];
+    end else if (i > 0) begin : g_step
+      assign chain[i] = found[i];
     end
-  end
 
-  logic loop_overrun;
-  assign loop_overrun = |chain_overrun;
-
-  // Loop results
-  logic loop_trigger;
-  logic [SPC-1:0] loop_trig_at;
-  logic [PosW-1:0] loop_trig_pos;
-  logic [StateW-1:0] loop_trig_state;
-  logic loop_src_timer;
-  logic [CondW-1:0] loop_src_index;
-  logic loop_entered;
-  logic [StateW-1:0] loop_state;
-
-  always_comb begin
-    loop_trigger = |chain_trigger;
-    loop_trig_at = '0;
-    loop_trig_state = '0;
-    loop_src_timer = 1'b0;
-    loop_src_index = '0;
-    loop_state = state_q;
-    for (int i = 0; i <= SeqSteps; i++) begin
-      loop_trig_at = loop_trig_at | (chain[i].at & {SPC{chain_trigger[i]}});
-      loop_trig_state = loop_trig_state | (chain_state[i] & {StateW{chain_trigger[i]}});
-      loop_src_timer = loop_src_timer | (chain[i].src_timer & chain_trigger[i]);
-      loop_src_index = loop_src_index | (chain[i].src_index & {CondW{chain_trigger[i]}});
+    if (i > 0) begin : g_taken
+      assign chain_taken[i] = |chain[i].at;
     end
-    if (|chain_advance) begin
-      loop_state = '0;
-      for (int i = 0; i <= SeqSteps; i++) begin
-        loop_state = loop_state | (chain[i].next & {StateW{chain_last[i]}});
-      end
-    end
-    loop_entered  = (|chain_advance) || loop_rearm;
-    loop_trig_pos = '0;
-    for (int p = 0; p < SPC; p++) begin
-      loop_trig_pos = loop_trig_pos | (PosW'(p) & {PosW{loop_trig_at[p]}});
-    end
+    assign chain_advance[i] = |chain[i].next;
+    assign chain_trigger[i] = chain[i].trigger;
   end
 
   // STAGE B: SMALL VALUES FOR EVERY ENTRY OR TRIGGER POSITION
@@ -524,8 +481,9 @@ module lvt_seq
   end
 
   // Small values at the final entry and trigger positions
-  // Each step picks its own values as soon as its position is known, and the last step only
-  // selects among them. This keeps one AND-OR level off the end of the loop.
+  // Every step picks the values of its own entry position beside the next lookup, and the
+  // advance flags then choose among them, latest step last. Only one mux level stays behind
+  // the last lookup.
   typedef struct packed {
     logic [EntryPosW-1:0]              entry_pos;
     logic [NUM_COUNTERS-1:0][CntW-1:0] count_sub;
@@ -572,6 +530,7 @@ module lvt_seq
   hold_small_t [SeqSteps:0] step_hold;
   entry_small_t entry_small;
   hold_small_t trig_hold;
+  logic entry_based;
 
   for (genvar i = 0; i <= SeqSteps; i++) begin : g_pick
     assign step_entry[i] = pick_entry({chain[i].at, 1'b0});
@@ -579,25 +538,81 @@ module lvt_seq
   end
 
   always_comb begin
-    logic [SPC:0] base_hot;
-    base_hot = loop_rearm ? {1'b0, hold_exit_hot} : (SPC + 1)'(fresh_q);
-    entry_small = pick_entry(base_hot) & {$bits(entry_small_t) {!(|chain_advance)}};
-    trig_hold = '0;
-    for (int i = 0; i <= SeqSteps; i++) begin
-      entry_small = entry_small | (step_entry[i] & {$bits(entry_small_t) {chain_last[i]}});
-      trig_hold   = trig_hold | (step_hold[i] & {$bits(hold_small_t) {chain_trigger[i]}});
+    entry_based = fresh_q || loop_rearm;
+    entry_small = pick_entry(loop_rearm ? {1'b0, hold_exit_hot} : (SPC + 1)'(1));
+    trig_hold   = '0;
+    for (int i = 0; i < SeqSteps; i++) begin
+      if (chain_advance[i]) begin
+        entry_based = 1'b1;
+        entry_small = step_entry[i];
+      end
+      trig_hold = trig_hold | (step_hold[i] & {$bits(hold_small_t) {chain_trigger[i]}});
+    end
+  end
+
+  // Loop results
+  logic loop_trigger;
+  logic [SPC-1:0] loop_trig_at;
+  logic [PosW-1:0] loop_trig_pos;
+  logic [NUM_STATES-1:0] loop_trig_state;
+  logic loop_src_timer;
+  logic [CondW-1:0] loop_src_index;
+  logic [NUM_STATES-1:0] loop_state;
+
+  always_comb begin
+    loop_trigger = |chain_trigger;
+    loop_trig_at = '0;
+    loop_trig_state = '0;
+    loop_src_timer = 1'b0;
+    loop_src_index = '0;
+    loop_state = state_q;
+    for (int i = 0; i < SeqSteps; i++) begin
+      loop_trig_at = loop_trig_at | (chain[i].at & {SPC{chain_trigger[i]}});
+      loop_trig_state = loop_trig_state | (chain_state[i] & {NUM_STATES{chain_trigger[i]}});
+      loop_src_timer = loop_src_timer | (chain[i].src_timer & chain_trigger[i]);
+      loop_src_index = loop_src_index | (chain[i].src_index & {CondW{chain_trigger[i]}});
+      if (chain_advance[i]) loop_state = chain[i].next;
+    end
+    loop_trig_pos = '0;
+    for (int p = 0; p < SPC; p++) begin
+      loop_trig_pos = loop_trig_pos | (PosW'(p) & {PosW{loop_trig_at[p]}});
     end
   end
 
   // STAGE B: STATE AND REGISTER UPDATE
+  // The late loop results only steer the last mux of each register. Counters and timers are
+  // loaded in a word that triggers as well, because holdoff ignores them and the re-arm
+  // loads them again. The holdoff registers likewise take the trigger values in every armed
+  // word.
+
+  localparam logic [NUM_STATES-1:0] StateZero = NUM_STATES'(1);
+
+  logic run_word;
+  logic hold_word;
+
+  assign run_word  = word_ok && (arm_q == ARM_ARMED || loop_rearm);
+  assign hold_word = word_ok && (arm_q == ARM_HOLDOFF) && !loop_rearm;
 
   always_comb begin
-    logic armed_after;
-    logic entry_based;
-
-    arm_d = arm_q;
+    arm_d   = arm_q;
     state_d = state_q;
     fresh_d = fresh_q;
+    if (disarm_i) begin
+      arm_d   = ARM_DISARMED;
+      state_d = StateZero;
+      fresh_d = 1'b0;
+    end else if (commit_i) begin
+      arm_d   = ARM_ARMED;
+      state_d = StateZero;
+      fresh_d = 1'b1;
+    end else if (run_word) begin
+      arm_d   = loop_trigger ? (single_shot_i ? ARM_DONE : ARM_HOLDOFF) : ARM_ARMED;
+      state_d = loop_trigger ? StateZero : loop_state;
+      fresh_d = loop_overrun;
+    end
+  end
+
+  always_comb begin
     count_base_d = count_base_q;
     count_sub_d = count_sub_q;
     count_left_d = count_left_q;
@@ -606,58 +621,9 @@ module lvt_seq
     timer_passed_d = timer_passed_q;
     timer_here_d = timer_here_q;
     timer_pos_d = timer_pos_q;
-    hold_rem_d = hold_rem_q;
-    hold_add_d = hold_add_q;
-    hold_passed_d = hold_passed_q;
-    hold_here_d = hold_here_q;
-    hold_pos_d = hold_pos_q;
-    hold_events_d = hold_events_q;
-    hold_sub_d = hold_sub_q;
-    hold_left_d = hold_left_q;
-
-    armed_after = 1'b0;
-    entry_based = loop_entered || fresh_q;
-
-    if (disarm_i) begin
-      arm_d   = ARM_DISARMED;
-      state_d = '0;
-      fresh_d = 1'b0;
-    end else if (commit_i) begin
-      arm_d   = ARM_ARMED;
-      state_d = '0;
-      fresh_d = 1'b1;
-    end else if (word_ok) begin
-      if (loop_trigger) begin
-        arm_d = single_shot_i ? ARM_DONE : ARM_HOLDOFF;
-        state_d = '0;
-        fresh_d = 1'b0;
-        hold_rem_d = hold_start;
-        hold_add_d = loop_trig_pos;
-        hold_passed_d = 1'b0;
-        hold_events_d = holdoff_cfg_i.events;
-        hold_sub_d = trig_hold.sub;
-        hold_here_d = trig_hold.here;
-        hold_pos_d = trig_hold.pos;
-        hold_left_d = trig_hold.left;
-      end else if (arm_q == ARM_ARMED || loop_rearm) begin
-        armed_after = 1'b1;
-        arm_d = ARM_ARMED;
-        state_d = loop_state;
-        fresh_d = loop_overrun;
-      end else if (arm_q == ARM_HOLDOFF) begin
-        hold_rem_d = hold_now - SpcTime;
-        hold_add_d = '0;
-        hold_passed_d = hold_carry_passed;
-        hold_here_d = hold_carry_here;
-        hold_pos_d = hold_carry_pos;
-        hold_events_d = hold_events_now;
-        hold_sub_d = hold_total;
-        hold_left_d = hold_carry_left;
-      end
-    end
 
     // Counters and timers follow the state that holds at the end of the word
-    if (armed_after) begin
+    if (run_word) begin
       for (int k = 0; k < NUM_COUNTERS; k++) begin
         if (entry_based) begin
           count_base_d[k] = counter_cfg_i[k].limit;
@@ -687,9 +653,40 @@ module lvt_seq
     end
   end
 
+  always_comb begin
+    hold_rem_d = hold_rem_q;
+    hold_add_d = hold_add_q;
+    hold_passed_d = hold_passed_q;
+    hold_here_d = hold_here_q;
+    hold_pos_d = hold_pos_q;
+    hold_events_d = hold_events_q;
+    hold_sub_d = hold_sub_q;
+    hold_left_d = hold_left_q;
+    if (hold_word) begin
+      hold_rem_d = hold_now - SpcTime;
+      hold_add_d = '0;
+      hold_passed_d = hold_carry_passed;
+      hold_here_d = hold_carry_here;
+      hold_pos_d = hold_carry_pos;
+      hold_events_d = hold_events_now;
+      hold_sub_d = hold_total;
+      hold_left_d = hold_carry_left;
+    end else if (run_word) begin
+      hold_rem_d = hold_start;
+      hold_add_d = loop_trig_pos;
+      hold_passed_d = 1'b0;
+      hold_events_d = holdoff_cfg_i.events;
+      hold_sub_d = trig_hold.sub;
+      hold_here_d = trig_hold.here;
+      hold_pos_d = trig_hold.pos;
+      hold_left_d = trig_hold.left;
+    end
+  end
+
   // Record source
   logic [CondSlots-1:0][SPC-1:0][SourceW-1:0] source_pad;
   field_id_e [CondSlots-1:0][SPC-1:0] field_pad;
+  logic [StateW-1:0] trig_state_d;
   logic [SourceW-1:0] trig_source_d;
   field_id_e trig_field_d;
 
@@ -704,8 +701,8 @@ module lvt_seq
     end
     source_at = '0;
     field_at  = '0;
-    for (int c = 0; c < CondSlots; c++) begin
-      for (int p = 0; p < SPC; p++) begin
+    for (int p = 0; p < SPC; p++) begin
+      for (int c = 0; c < CondSlots; c++) begin
         source_at[c] = source_at[c] | (source_pad[c][p] & {SourceW{loop_trig_at[p]}});
         field_at[c]  = field_at[c] | (field_pad[c][p] & {FieldW{loop_trig_at[p]}});
       end
@@ -717,13 +714,17 @@ module lvt_seq
       trig_source_d = source_at[loop_src_index];
       trig_field_d  = field_id_e'(field_at[loop_src_index]);
     end
+    trig_state_d = '0;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      trig_state_d = trig_state_d | (StateW'(s) & {StateW{loop_trig_state[s]}});
+    end
   end
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arm_q <= ARM_DISARMED;
-      state_q <= '0;
+      state_q <= StateZero;
       fresh_q <= 1'b0;
       count_base_q <= '0;
       count_sub_q <= '0;
@@ -771,12 +772,12 @@ module lvt_seq
       hold_sub_q <= hold_sub_d;
       hold_left_q <= hold_left_d;
       tag_o <= tag_a_q;
-      trigger_o <= word_ok && loop_trigger;
+      trigger_o <= run_word && loop_trigger;
       rearm_o <= word_ok && loop_rearm;
-      overrun_o <= word_ok && loop_overrun;
-      if (word_ok && loop_trigger) begin
+      overrun_o <= run_word && loop_overrun;
+      if (run_word && loop_trigger) begin
         trig_pos_o <= loop_trig_pos;
-        trig_state_o <= loop_trig_state;
+        trig_state_o <= trig_state_d;
         trig_source_o <= trig_source_d;
         trig_field_o <= trig_field_d;
       end
@@ -787,19 +788,25 @@ module lvt_seq
   end
 
   assign arm_state_o = arm_q;
-  assign state_o = state_q;
+
+  always_comb begin
+    state_o = '0;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      state_o = state_o | (StateW'(s) & {StateW{state_q[s]}});
+    end
+  end
 
   // ASSERTIONS
 
   `LVT_ASSERT(ArmStateKnown, !$isunknown(arm_q))
-  if (NUM_STATES < StateSlots) begin : g_state_range
-    `LVT_ASSERT(StateInRange, state_q < StateW'(NUM_STATES))
-  end
-  `LVT_ASSERT(PseudoStateHoldsZero, arm_q != ARM_ARMED |-> state_q == '0)
+  `LVT_ASSERT(OneState, $onehot(state_q))
+  `LVT_ASSERT(PseudoStateHoldsZero, arm_q != ARM_ARMED |-> state_q == StateZero)
   `LVT_ASSERT(TriggerOnlyArmed, word_ok && loop_trigger |-> arm_q == ARM_ARMED || loop_rearm)
   `LVT_ASSERT(OneTriggerPerWord, $onehot0(chain_trigger))
   `LVT_ASSERT(TriggerAtOnePosition, loop_trigger |-> $onehot(loop_trig_at))
-  `LVT_ASSERT(OneLastEntry, $onehot0(chain_last))
+  `LVT_ASSERT(ChainStopsAtTrigger, (chain_trigger[SeqSteps-1:0] & chain_advance[SeqSteps-1:0]) == '0)
+  `LVT_ASSERT(ChainIsPrefix, (chain_taken[SeqSteps:1] & ~chain_advance[SeqSteps-1:0]) == '0)
+  `LVT_ASSERT(FirstValidHasPosition, first_valid == (|first_step.at))
   `LVT_ASSERT(OverrunNeedsFullWord, loop_overrun |-> chain_advance[SeqSteps-2])
   `LVT_ASSERT(TriggerWithValidTag, trigger_o |-> tag_o.valid)
   `LVT_ASSERT(NoResultAfterFlush, commit_i || disarm_i |=> !trigger_o && !rearm_o)

@@ -11,7 +11,7 @@ module lvt_seq_first
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic [StateW-1:0] state_i,
+    input logic [NUM_STATES-1:0] state_hot_i,
     input branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_i,
     input counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_i,
     input timer_cfg_t [NUM_TIMERS-1:0] timer_cfg_i,
@@ -25,7 +25,7 @@ module lvt_seq_first
     output logic valid_o,
     output logic [SPC-1:0] at_o,  // branch position, one-hot
     output logic trigger_o,
-    output logic [StateW-1:0] next_o,
+    output logic [NUM_STATES-1:0] next_hot_o,  // entered state, one-hot, 0 on a trigger
     output logic src_timer_o,
     output logic [CondW-1:0] src_index_o
 );
@@ -33,21 +33,27 @@ module lvt_seq_first
   `include "lvt_assert.svh"
 
   localparam int unsigned CondSlots = 2 ** CondW;
-  localparam int unsigned StateSlots = 2 ** StateW;
   localparam int unsigned TimerSlots = 2;
 
   // CURRENT STATE CONFIGURATION
-  branch_cfg_t [StateSlots-1:0][NumBranches-1:0] branch_pad;
   branch_cfg_t [NumBranches-1:0] branch;
+  logic [NumBranches-1:0][NUM_STATES-1:0] target_hot;
 
   always_comb begin
-    branch_pad = '0;
+    branch = '0;
     for (int s = 0; s < NUM_STATES; s++) begin
-      branch_pad[s] = branch_cfg_i[s];
+      branch = branch | (branch_cfg_i[s] & {$bits(branch) {state_hot_i[s]}});
+    end
+    for (int b = 0; b < NumBranches; b++) begin
+      for (int s = 0; s < NUM_STATES; s++) begin
+        unique case (branch[b].action)
+          ACT_ADVANCE: target_hot[b][s] = branch[b].target == StateW'(s);
+          ACT_TRIGGER: target_hot[b][s] = 1'b0;
+          default: target_hot[b][s] = s == 0;
+        endcase
+      end
     end
   end
-
-  assign branch = branch_pad[state_i];
 
   // PER-POSITION TERMS
   logic [CondSlots-1:0][SPC-1:0] fire_pad;
@@ -72,14 +78,14 @@ module lvt_seq_first
       fire_pad[c] = fire_i[c];
     end
     for (int k = 0; k < NUM_COUNTERS; k++) begin
-      count_bound[k] = counter_cfg_i[k].state == state_i;
+      count_bound[k] = |(state_hot_i & NUM_STATES'(1 << counter_cfg_i[k].state));
       count_cond[k]  = counter_cfg_i[k].cond;
       for (int p = 0; p < SPC; p++) begin
         count_hit[k][p] = count_fire_i[k][p] && (count_prefix_i[k][p] == count_left_i[k]);
       end
     end
     for (int t = 0; t < NUM_TIMERS; t++) begin
-      timer_bound[t] = timer_cfg_i[t].state == state_i;
+      timer_bound[t] = |(state_hot_i & NUM_STATES'(1 << timer_cfg_i[t].state));
       for (int p = 0; p < SPC; p++) begin
         timer_within[t][p] = !timer_passed_i[t] && !(timer_here_i[t] && PosW'(p) >= timer_pos_i[t]);
         timer_after[t][p] = timer_passed_i[t] || (timer_here_i[t] && PosW'(p) >= timer_pos_i[t]);
@@ -143,13 +149,12 @@ module lvt_seq_first
 
     valid_o = |any_take;
     trigger_o = 1'b0;
-    next_o = '0;
+    next_hot_o = '0;
     src_timer_o = 1'b0;
     src_index_o = '0;
     for (int b = 0; b < NumBranches; b++) begin
       trigger_o = trigger_o | (chosen[b] && (branch[b].action == ACT_TRIGGER));
-      next_o = next_o
-          | (branch[b].target & {StateW{chosen[b] && (branch[b].action == ACT_ADVANCE)}});
+      next_hot_o = next_hot_o | (target_hot[b] & {NUM_STATES{chosen[b]}});
       src_timer_o = src_timer_o | (chosen[b] && (branch[b].kind == BR_TIMEOUT));
       src_index_o = src_index_o | (((branch[b].kind == BR_COUNTER) ? count_cond[branch[b].index]
           : branch[b].index) & {CondW{chosen[b]}});
