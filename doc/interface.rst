@@ -414,10 +414,69 @@ Arm states
   DISARMED at once. DONE stays until the next ARM or DISARM.
 
 Slot activity
-  A slot is idle when its protocol is OFF or no enabled condition has its bit in
-  the slot mask together with a nonempty comparator mask. An idle slot holds its
-  bit recovery, decoder and comparators, and sees nothing. Its state restarts at
-  the next commit, as every slot does.
+  A slot is active when its protocol is not OFF and some enabled condition has
+  its bit in the slot mask together with a nonempty comparator mask for that
+  slot. The slot controllers below decide from this, at each commit, which
+  slots run and which are held idle.
+
+Slot controllers
+----------------
+
+Each slot has a local controller inside ``lvt_seq``, and the sequencer is their
+coordinator, as in the hierarchical controller of "Estimating Test Cost During
+Data Path and Controller Synthesis with Low Power Overhead" (Section 3). A
+controller takes the slot's bit recovery, decoder, field-event register and
+comparators through three states.
+
+======  ====  ==================================================================
+State   Code  Slot during the word
+======  ====  ==================================================================
+IDLE    0     flops held by their enables, no decisions, lanes or events
+RESYNC  1     word decoded from the restart state: bit recovery hunting, decoder
+              and field state cleared, comparator instances dropped and levels
+              cleared, so nothing from before the commit reaches the tree
+RUN     2     normal decoding
+======  ====  ==================================================================
+
+The state register is 3 bits wide, and codes 3 to 7 are kept for the
+self-test phases.
+
+The coordinator sends one command, the commit. It goes out in the clock after
+a successful ARM write, together with the activity of each slot under the
+committed configuration. DISARM sends nothing, and ARM together with DISARM
+commits nothing. The controllers follow these rules:
+
+- After a commit, a controller waits for the first accepted word of the new
+  epoch on the bitrec input. An active slot is in RESYNC for exactly that word
+  and in RUN from the next word on. An inactive slot enters IDLE at that word.
+- Every commit restarts every active slot, whether or not its configuration
+  changed.
+- Until that word arrives, the slot keeps its previous state. The words in
+  between belong to the old epoch, and the sequencer drops them.
+- A slot leaves IDLE only through the RESYNC word of a commit.
+- Reset puts every slot in IDLE with no commit waiting.
+
+The outputs are given for a word position in the pipeline (cycles of the
+pipeline table). A unit that holds the word in a later cycle delays them by
+the difference, for example by 2 clocks for the decoders and by 3 for the
+comparators.
+
+=====================  =====  ===================================================
+Signal                 Cycle  Meaning
+=====================  =====  ===================================================
+``line_tag_i``         4      tag of the word on the bitrec input (from
+                              ``lvt_front``)
+``slot_enable_o[s]``   4      slot ``s`` is not IDLE for that word
+``slot_restart_o[s]``  4      slot ``s`` is in RESYNC for that word, one clock
+                              per commit
+``slot_run_o[s]``      11     slot ``s`` was in RUN for the word whose result
+                              ``lvt_seq`` drives, which is the word on the bitrec
+                              input 7 clocks earlier
+=====================  =====  ===================================================
+
+``slot_enable_o`` and ``slot_restart_o`` are combinational from
+``line_tag_i``, ``epoch_i`` and the controller registers. Software reads the
+RUN state of every slot in ``STATUS``.
 
 Commit, arm and flush
 ---------------------
@@ -502,7 +561,7 @@ Offset   Name            Access  Fields
 0x008    BUILD1          RO      [7:0] NUM_COUNTERS, [15:8] NUM_TIMERS, [23:16] NUM_CONDITIONS, [31:24] DECISION_LANES
 0x00C    CTRL            W1      [0] ARM, [1] DISARM
 0x010    MODE            SH      [0] SINGLE_SHOT
-0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state while ARMED, else 0
+0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state while ARMED, else 0, [11:8] bit 8 + s is 1 while slot s is in RUN
 0x018    ERROR           W1C     [0] COMMIT_REFUSED, [1] OVERRUN
 0x01C    ERROR_ADDR      RO      [11:0] lowest failing address of the last refused commit
 0x020    IRQ_STATUS      W1C     [0] SINGLE_TRIGGER, [2] COMMIT_REFUSED
@@ -621,9 +680,10 @@ Unit interfaces
 ---------------
 
 The units exchange the types of ``lvt_pkg``. Every word carries a
-``word_tag_t`` (valid, epoch). Cycles are those of the pipeline table. A unit
-restarts its protocol state (hunting, no frame, levels clear) when a word
-arrives whose tag epoch differs from the last epoch it saw, valid or not.
+``word_tag_t`` (valid, epoch). Cycles are those of the pipeline table. The
+units of a slot restart their protocol state (hunting, no frame, levels clear)
+on the slot's ``slot_restart_o`` and hold on ``slot_enable_o``, each delayed
+from cycle 4 to the cycle in which it holds the word (see Slot controllers).
 
 =================  ===============================================================  ===========  ==================================================================
 Unit               Inputs                                                           Out cycle    Outputs
@@ -642,8 +702,8 @@ Unit               Inputs                                                       
                    ``fe_marker_i[slot][2]``, ``qual_valid_i``, ``qual_pos_i``
 ``lvt_seq``        ``commit_i``, ``disarm_i``, ``epoch_i``, ``single_shot_i``,      11           ``tag_o``, ``trigger_o``, ``trig_pos_o``, ``trig_state_o``,
                    ``branch_cfg_i``, ``counter_cfg_i``, ``timer_cfg_i``,                         ``trig_source_o``, ``trig_field_o``, ``rearm_o``, ``rearm_pos_o``,
-                   ``holdoff_cfg_i``, ``slot_cfg_i``, ``cond_cfg_i``, ``tag_i``,                 ``arm_state_o``, ``state_o``, ``overrun_o``;
-                   ``fire_i``, ``source_i``, ``field_i``                            comb.        ``slot_enable_o[slot]``
+                   ``holdoff_cfg_i``, ``slot_cfg_i``, ``cond_cfg_i``, ``tag_i``,                 ``arm_state_o``, ``state_o``, ``overrun_o``, ``slot_run_o[slot]``;
+                   ``fire_i``, ``source_i``, ``field_i``, ``line_tag_i``            4 (comb.)    ``slot_enable_o[slot]``, ``slot_restart_o[slot]``
 ``lvt_stamp``      ``tag_i`` and the sequencer outputs, ``commit_i``,               12           ``trigger_o``, ``record_o``, ``trig_count_o``, ``last_record_o``,
                    ``disarm_i``, ``epoch_i``                                                     ``last_valid_o``, ``rearm_ts_o``, ``rearm_valid_o``,
                                                                                                  ``single_trigger_o``

@@ -20,6 +20,7 @@ rtl/lvt_slot.sv
 rtl/lvt_cmp.sv
 rtl/lvt_cond.sv
 rtl/lvt_tree.sv
+rtl/lvt_seq_pkg.sv
 rtl/lvt_seq_table.sv
 rtl/lvt_seq_first.sv
 rtl/lvt_seq_slot_ctrl.sv

@@ -28,6 +28,7 @@ module lvt_seq
     input logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,
     input logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_i,
     input field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_i,
+    input word_tag_t line_tag_i,  // word on the bitrec input
     output word_tag_t tag_o,
     output logic trigger_o,
     output logic [PosW-1:0] trig_pos_o,
@@ -39,7 +40,9 @@ module lvt_seq
     output arm_state_e arm_state_o,
     output logic [StateW-1:0] state_o,
     output logic overrun_o,
-    output logic [NUM_SLOTS-1:0] slot_enable_o
+    output logic [NUM_SLOTS-1:0] slot_enable_o,  // for the word on the bitrec input
+    output logic [NUM_SLOTS-1:0] slot_restart_o,  // for the word on the bitrec input
+    output logic [NUM_SLOTS-1:0] slot_run_o  // for the word at the outputs
 );
 
   `include "lvt_assert.svh"
@@ -60,16 +63,38 @@ module lvt_seq
   } entry_t;
 
   // SLOT CONTROLLERS
+  // The command goes out one clock after the ARM write, when the committed configuration is
+  // the active one. ARM together with DISARM commits nothing.
+  logic slot_commit_q;
+  logic [NUM_SLOTS-1:0] slot_active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) slot_commit_q <= 1'b0;
+    else slot_commit_q <= commit_i && !disarm_i;
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_active[s] = 1'b0;
+      for (int k = 0; k < NUM_CONDITIONS; k++) begin
+        slot_active[s] = slot_active[s] || (cond_cfg_i[k].enable && cond_cfg_i[k].slot_mask[s]
+            && (|cond_cfg_i[k].cmp_mask[s]));
+      end
+      slot_active[s] = slot_active[s] && (slot_cfg_i[s].proto != PROTO_OFF);
+    end
+  end
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
-    lvt_seq_slot_ctrl #(
-        .SLOT(s),
-        .NUM_CONDITIONS(NUM_CONDITIONS)
-    ) u_slot_ctrl (
+    lvt_seq_slot_ctrl u_slot_ctrl (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .proto_i(slot_cfg_i[s].proto),
-        .cond_cfg_i(cond_cfg_i),
-        .enable_o(slot_enable_o[s])
+        .commit_i(slot_commit_q),
+        .active_i(slot_active[s]),
+        .epoch_i(epoch_i),
+        .line_tag_i(line_tag_i),
+        .enable_o(slot_enable_o[s]),
+        .restart_o(slot_restart_o[s]),
+        .run_o(slot_run_o[s])
     );
   end
 

@@ -1,31 +1,89 @@
-// Local controller of one decoder slot: run or idle from the active configuration.
+// Local controller of one decoder slot, stepping idle, resync and run on the coordinator's commits.
 module lvt_seq_slot_ctrl
   import lvt_pkg::*;
+  import lvt_seq_pkg::*;
 #(
-    parameter int unsigned SLOT = 0,
-    parameter int unsigned NUM_CONDITIONS = 8
+    parameter int unsigned RUN_DELAY = 6  // slot stage register to sequencer output stage
 ) (
     input logic clk_i,
+    // The assertion macros use rst_ni in disable iff, which Verilator counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
-    input proto_e proto_i,
-    input cond_cfg_t [NUM_CONDITIONS-1:0] cond_cfg_i,
-    output logic enable_o
+    // verilator lint_on SYNCASYNCNET
+    input logic commit_i,  // committed configuration in place
+    input logic active_i,  // slot active under the committed configuration
+    input logic [EpochW-1:0] epoch_i,
+    input word_tag_t line_tag_i,  // word on the bitrec input
+    output logic enable_o,
+    output logic restart_o,
+    output logic run_o
 );
 
   `include "lvt_assert.svh"
 
-  logic [NUM_CONDITIONS-1:0] referenced;
+slot_state_e state_q, state_d;
+  logic pending_q, pending_d;  // commit seen, its first word not yet at the bitrec input
+  logic active_q, active_d;
+  logic restart_word;
+
+  // NEXT STATE
+  // The state is decided for the word on the bitrec input in the same clock, so the outputs
+  // come from the next state and the register holds the state of the word one stage later.
+  assign restart_word = pending_q && line_tag_i.valid && (line_tag_i.epoch == epoch_i);
 
   always_comb begin
-    for (int k = 0; k < NUM_CONDITIONS; k++) begin
-      referenced[k] = cond_cfg_i[k].enable && cond_cfg_i[k].slot_mask[SLOT]
-          && (|cond_cfg_i[k].cmp_mask[SLOT]);
+    pending_d = pending_q;
+    active_d  = active_q;
+    state_d   = state_q;
+
+    if (restart_word) begin
+      pending_d = 1'b0;
+      state_d   = active_q ? SLOT_RESYNC : SLOT_IDLE;
+    end else if (state_q == SLOT_RESYNC) begin
+      state_d = SLOT_RUN;
+    end
+
+    if (commit_i) begin
+      pending_d = 1'b1;
+      active_d  = active_i;
     end
   end
 
-  assign enable_o = (proto_i != PROTO_OFF) && (|referenced);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= SLOT_IDLE;
+      pending_q <= 1'b0;
+      active_q  <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      pending_q <= pending_d;
+      active_q  <= active_d;
+    end
+  end
 
-  `LVT_ASSERT(IdleWhenOff, proto_i == PROTO_OFF |-> !enable_o)
-  `LVT_ASSERT(IdleWhenUnreferenced, referenced == '0 |-> !enable_o)
+  assign enable_o  = state_d != SLOT_IDLE;
+  assign restart_o = state_d == SLOT_RESYNC;
+
+  // RUN STATE FOR SOFTWARE
+  logic [RUN_DELAY-1:0] run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+    end else begin
+      run_q <= {run_q[RUN_DELAY-2:0], state_q == SLOT_RUN};
+    end
+  end
+
+  assign run_o = run_q[RUN_DELAY-1];
+
+  // ASSERTIONS
+
+  `LVT_ASSERT(OneLegalState, state_q == SLOT_IDLE || state_q == SLOT_RESYNC || state_q == SLOT_RUN)
+  `LVT_ASSERT(ResyncOneWord, state_q == SLOT_RESYNC |=> state_q != SLOT_RESYNC)
+  `LVT_ASSERT(ResyncThenRun, state_q == SLOT_RESYNC && !restart_word |=> state_q == SLOT_RUN)
+  `LVT_ASSERT(WakeNeedsCommit, state_q == SLOT_IDLE && state_d != SLOT_IDLE |-> pending_q)
+  `LVT_ASSERT(PendingFromCommit, !pending_q && pending_d |-> commit_i)
+  `LVT_ASSERT(RestartOnlyActive, restart_o |-> active_q)
 
 endmodule

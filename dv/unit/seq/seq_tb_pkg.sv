@@ -428,4 +428,67 @@ package seq_tb_pkg;
     endfunction
   endclass
 
+  // SLOT CONTROLLER REFERENCE
+  // Steps once per clock on the word at the bitrec input. A commit is taken in the clock after
+  // its ARM write, with the activity of the committed configuration.
+  class slot_model #(
+      int NSL = 4
+  );
+    localparam int RunLag = 7;  // bitrec input to sequencer outputs
+
+    typedef enum int {
+      IDLE,
+      RESYNC,
+      RUN
+    } state_t;
+
+    state_t state[NSL];
+    bit waiting[NSL];
+    bit active[NSL];
+    bit run_history[$];  // run bits of earlier clocks, newest last, NSL per clock
+    bit enable[NSL];
+    bit restart[NSL];
+    bit run[NSL];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      for (int s = 0; s < NSL; s++) begin
+        state[s] = IDLE;
+        waiting[s] = 0;
+        active[s] = 0;
+        enable[s] = 0;
+        restart[s] = 0;
+        run[s] = 0;
+      end
+      run_history.delete();
+      repeat (RunLag * NSL) run_history.push_back(0);
+    endfunction
+
+    // Outputs of this clock from the word at the bitrec input, then the commit of this clock
+    function void step(bit commit, bit new_active[NSL], bit line_valid, bit line_current);
+      for (int s = 0; s < NSL; s++) begin
+        run[s] = run_history[s];
+      end
+      repeat (NSL) void'(run_history.pop_front());
+      for (int s = 0; s < NSL; s++) begin
+        if (waiting[s] && line_valid && line_current) begin
+          waiting[s] = 0;
+          state[s] = active[s] ? RESYNC : IDLE;
+        end else if (state[s] == RESYNC) begin
+          state[s] = RUN;
+        end
+        enable[s]  = state[s] != IDLE;
+        restart[s] = state[s] == RESYNC;
+        run_history.push_back(state[s] == RUN);
+        if (commit) begin
+          waiting[s] = 1;
+          active[s]  = new_active[s];
+        end
+      end
+    endfunction
+  endclass
+
 endpackage

@@ -18,6 +18,7 @@ module tb_seq;
   typedef seq_cfg#(NS, NK, NT, NC, SPC) cfg_t;
   typedef seq_word#(NC, SPC) word_t;
   typedef seq_model#(NS, NK, NT, NC, SPC) model_t;
+  typedef slot_model#(NUM_SLOTS) slot_model_t;
 
   // DUT
   logic clk_i = 1'b0;
@@ -47,7 +48,10 @@ module tb_seq;
   arm_state_e arm_state_o;
   logic [StateW-1:0] state_o;
   logic overrun_o;
+  word_tag_t line_tag_i = '0;
   logic [NUM_SLOTS-1:0] slot_enable_o;
+  logic [NUM_SLOTS-1:0] slot_restart_o;
+  logic [NUM_SLOTS-1:0] slot_run_o;
 
   always #5 clk_i = ~clk_i;
 
@@ -75,6 +79,7 @@ module tb_seq;
       .fire_i(fire_i),
       .source_i(source_i),
       .field_i(field_i),
+      .line_tag_i(line_tag_i),
       .tag_o(tag_o),
       .trigger_o(trigger_o),
       .trig_pos_o(trig_pos_o),
@@ -86,7 +91,9 @@ module tb_seq;
       .arm_state_o(arm_state_o),
       .state_o(state_o),
       .overrun_o(overrun_o),
-      .slot_enable_o(slot_enable_o)
+      .slot_enable_o(slot_enable_o),
+      .slot_restart_o(slot_restart_o),
+      .slot_run_o(slot_run_o)
   );
 
   // DRIVER, MODEL STEP AND SCOREBOARD
@@ -110,6 +117,63 @@ module tb_seq;
   int overruns_seen;
   int resets_done;
   seq_result_t observed[$];  // results of current-epoch words, for directed checks
+
+  // Slot controllers: configuration to commit, line tags and reference
+  slot_model_t slot_ref;
+  slot_cfg_t [NUM_SLOTS-1:0] plan_slot_cfg;
+  cond_cfg_t [NUM_CONDITIONS-1:0] plan_cond_cfg;
+  slot_cfg_t [NUM_SLOTS-1:0] pending_slot_cfg;
+  cond_cfg_t [NUM_CONDITIONS-1:0] pending_cond_cfg;
+  bit [EpochW-1:0] line_old_epoch;
+  int line_lag;  // clocks until the line tags carry the new epoch
+  int unsigned line_bubble_pct;
+  int slot_errors;
+  int slot_restarts_seen;
+  bit [NUM_SLOTS-1:0] slot_restart_log[$];  // per clock, for directed checks
+  bit [NUM_SLOTS-1:0] slot_enable_log[$];
+  bit [NUM_SLOTS-1:0] slot_run_log[$];
+
+  function automatic bit slot_active(int s, slot_cfg_t [NUM_SLOTS-1:0] slots,
+                                     cond_cfg_t [NUM_CONDITIONS-1:0] conds);
+    if (slots[s].proto == PROTO_OFF) return 0;
+    for (int k = 0; k < NC; k++) begin
+      if (conds[k].enable && conds[k].slot_mask[s] && conds[k].cmp_mask[s] != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Drive this clock's line tag, step the reference and compare the slot outputs
+  task automatic slot_clock(bit commit_taken);
+    bit new_active[NUM_SLOTS];
+    bit [NUM_SLOTS-1:0] want_enable, want_restart, want_run;
+    line_tag_i.valid = $urandom_range(0, 99) >= line_bubble_pct;
+    if (line_lag > 0) begin
+      line_tag_i.epoch = line_old_epoch;
+      line_lag--;
+    end else begin
+      line_tag_i.epoch = epoch;
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) new_active[s] = slot_active(s, slot_cfg_i, cond_cfg_i);
+    slot_ref.step(commit_taken, new_active, line_tag_i.valid, line_tag_i.epoch == epoch);
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      want_enable[s]  = slot_ref.enable[s];
+      want_restart[s] = slot_ref.restart[s];
+      want_run[s]     = slot_ref.run[s];
+    end
+    #1;
+    if (slot_enable_o !== want_enable || slot_restart_o !== want_restart
+        || slot_run_o !== want_run) begin
+      slot_errors++;
+      if (slot_errors <= 20) begin
+        $display("%0t MISMATCH slots: enable %b restart %b run %b, expected %b %b %b", $time,
+                 slot_enable_o, slot_restart_o, slot_run_o, want_enable, want_restart, want_run);
+      end
+    end
+    slot_restarts_seen += $countones(slot_restart_o);
+    slot_restart_log.push_back(slot_restart_o);
+    slot_enable_log.push_back(slot_enable_o);
+    slot_run_log.push_back(slot_run_o);
+  endtask
 
   function automatic void load_cfg(cfg_t cfg);
     for (int s = 0; s < NS; s++) begin
@@ -183,11 +247,20 @@ module tb_seq;
     check_outputs();
     if (commit_prev) begin
       load_cfg(pending_cfg);
-      epoch   = epoch + 1'b1;
+      slot_cfg_i = pending_slot_cfg;
+      cond_cfg_i = pending_cond_cfg;
+      line_old_epoch = epoch;
+      line_lag = $urandom_range(2, 5);
+      epoch = epoch + 1'b1;
       epoch_i = epoch;
     end
+    slot_clock(commit_prev);
     commit_prev = commit && !disarm;
-    if (commit && !disarm) pending_cfg = next_cfg;
+    if (commit && !disarm) begin
+      pending_cfg = next_cfg;
+      pending_slot_cfg = plan_slot_cfg;
+      pending_cond_cfg = plan_cond_cfg;
+    end
 
     drive_word(w);
     commit_i = commit;
@@ -246,6 +319,8 @@ module tb_seq;
     commit_prev = 0;
     stale_left = 0;
     model.reset();
+    slot_ref.reset();
+    line_lag = 0;
     w = idle_word(0);
     drive_word(w);
     commit_i = 1'b0;
@@ -253,7 +328,8 @@ module tb_seq;
     @(negedge clk_i);
     prev_word = w;
     if (tag_o !== '0 || trigger_o !== 1'b0 || rearm_o !== 1'b0 || overrun_o !== 1'b0
-        || arm_state_o !== ARM_DISARMED || state_o !== '0) begin
+        || arm_state_o !== ARM_DISARMED || state_o !== '0 || slot_enable_o !== '0
+        || slot_restart_o !== '0 || slot_run_o !== '0) begin
       errors++;
       $display("%0t MISMATCH outputs not cleared by reset", $time);
     end
@@ -580,33 +656,143 @@ module tb_seq;
         "passed timeout never fires in the after window");
   endtask
 
+  // SLOT CONTROLLER CASES
+
+  // Slots in the mask are referenced by condition 0, and slot 0 is switched off by its protocol
+  // when it is left out, so both kinds of idle slot occur.
+  function automatic void plan_slots(bit [NUM_SLOTS-1:0] used);
+    plan_slot_cfg = '0;
+    plan_cond_cfg = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      plan_slot_cfg[s].proto = (s == 0 && !used[s]) ? PROTO_OFF : PROTO_SPI;
+    end
+    plan_cond_cfg[0].enable = 1'b1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      plan_cond_cfg[0].slot_mask[s] = 1'b1;
+      plan_cond_cfg[0].cmp_mask[s]  = used[s] ? 4'b0010 : 4'b0000;
+    end
+  endfunction
+
+  task automatic settle(int clocks);
+    repeat (clocks) tick(idle_word(1), 0, 0, null);
+  endtask
+
+  function automatic void clear_slot_logs();
+    slot_restart_log.delete();
+    slot_enable_log.delete();
+    slot_run_log.delete();
+  endfunction
+
+  function automatic int restarts_of(int s);
+    int count = 0;
+    foreach (slot_restart_log[i]) count += int'(slot_restart_log[i][s]);
+    return count;
+  endfunction
+
+  function automatic int run_gaps_of(int s);
+    int count = 0;
+    foreach (slot_run_log[i]) count += int'(!slot_run_log[i][s]);
+    return count;
+  endfunction
+
+  task automatic directed_slots();
+    cfg_t cfg;
+    bit [NUM_SLOTS-1:0] first, second;
+    if (NUM_SLOTS < 2) return;
+    cfg = new();
+    cfg.clear();
+    line_bubble_pct = 30;
+    first = NUM_SLOTS'(1);
+    second = NUM_SLOTS'(2);
+
+    plan_slots(first);
+    do_commit(cfg);
+    settle(20);
+    expect_that(slot_enable_o == first && slot_run_o == first, "slots: first commit runs slot 0");
+
+    // Commit while armed: slot 1 wakes from idle and slot 0 goes to idle
+    plan_slots(second);
+    clear_slot_logs();
+    do_commit(cfg);
+    settle(20);
+    expect_that(restarts_of(1) == 1 && restarts_of(0) == 0, "slots: wake restarts slot 1 once");
+    expect_that(slot_enable_o == second && slot_run_o == second,
+                "slots: slot 1 runs, slot 0 idles");
+    expect_that(slot_enable_log[$] == second, "slots: enables follow the commit");
+
+    // Commit with no change: the running slot restarts and misses RUN for one word
+    clear_slot_logs();
+    do_commit(cfg);
+    settle(20);
+    expect_that(restarts_of(1) == 1 && restarts_of(0) == 0, "slots: unchanged commit restarts");
+    expect_that(run_gaps_of(1) == 1 && slot_run_o == second, "slots: one word out of RUN");
+
+    // DISARM leaves the slots alone
+    clear_slot_logs();
+    do_disarm();
+    settle(20);
+    expect_that(restarts_of(0) + restarts_of(1) == 0 && run_gaps_of(1) == 0
+                    && slot_enable_o == second, "slots: DISARM changes nothing");
+    line_bubble_pct = 20;
+  endtask
+
+  // A counter of state 0 with limit 2^24 on a condition that fires at every sample. The
+  // reference is the specification's count: the hit is the 2^24-th firing after the arming.
+  task automatic full_count();
+    cfg_t cfg;
+    int words;
+    int word_index;
+    int hits;
+    int hit_word;
+    int hit_pos;
+    cfg = new();
+    cfg.clear();
+    cfg.set_branch(0, 0, BR_COUNTER, 0, ACT_TRIGGER);
+    cfg.counter[0].state = '0;
+    cfg.counter[0].cond = '0;
+    cfg.counter[0].limit = LimitMax;
+    line_bubble_pct = 0;
+    do_commit(cfg);
+    settle(8);
+    @(negedge clk_i);
+    check_outputs();
+    have_expected = 0;
+    words = int'(LimitMax) / SPC;
+    hits = 0;
+    hit_word = -1;
+    hit_pos = -1;
+    tag_i.valid = 1'b1;
+    tag_i.epoch = epoch;
+    fire_i = '0;
+    for (word_index = 0; word_index < words + 2; word_index++) begin
+      fire_i[0] = (word_index < words) ? '1 : '0;
+      @(negedge clk_i);
+      if (trigger_o) begin
+        hits++;
+        hit_word = word_index - 1;
+        hit_pos  = int'(trig_pos_o);
+      end
+    end
+    tag_i.valid = 1'b0;
+    fire_i = '0;
+    expect_that(hits == 1 && hit_word == words - 1 && hit_pos == SPC - 1,
+                $sformatf("counter limit 2^24: %0d hits, last in word %0d at %0d", hits, hit_word,
+                          hit_pos));
+    $display("full count: %0d words, %0d hits", words, hits);
+  endtask
+
   // RANDOM TRAFFIC
 
-  // Slot activity follows the active configuration combinationally
+  // Slot and condition configuration for the next commit
   task automatic random_slots();
-    bit [NUM_SLOTS-1:0] want;
-    for (int s = 0; s < NUM_SLOTS; s++) slot_cfg_i[s].proto = proto_e'($urandom_range(0, 5));
+    for (int s = 0; s < NUM_SLOTS; s++) plan_slot_cfg[s].proto = proto_e'($urandom_range(0, 5));
     for (int k = 0; k < NC; k++) begin
-      cond_cfg_i[k] = '0;
-      cond_cfg_i[k].enable = $urandom_range(0, 3) != 0;
+      plan_cond_cfg[k] = '0;
+      plan_cond_cfg[k].enable = $urandom_range(0, 3) != 0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        cond_cfg_i[k].slot_mask[s] = $urandom_range(0, 2) == 0;
-        cond_cfg_i[k].cmp_mask[s]  = ($urandom_range(0, 1) == 0) ? 4'($urandom_range(0, 15)) : '0;
+        plan_cond_cfg[k].slot_mask[s] = $urandom_range(0, 2) == 0;
+        plan_cond_cfg[k].cmp_mask[s] = ($urandom_range(0, 1) == 0) ? 4'($urandom_range(0, 15)) : '0;
       end
-    end
-    want = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (slot_cfg_i[s].proto != PROTO_OFF) begin
-        for (int k = 0; k < NC; k++) begin
-          if (cond_cfg_i[k].enable && cond_cfg_i[k].slot_mask[s] && cond_cfg_i[k].cmp_mask[s] != 0)
-            want[s] = 1'b1;
-        end
-      end
-    end
-    #1;
-    if (slot_enable_o !== want) begin
-      errors++;
-      $display("%0t MISMATCH slot_enable %b, expected %b", $time, slot_enable_o, want);
     end
   endtask
 
@@ -629,6 +815,7 @@ module tb_seq;
       endcase
     end
     bubble_pct = $urandom_range(0, 3) * 10;
+    line_bubble_pct = $urandom_range(0, 3) * 20;
     random_slots();
     do_commit(cfg, $urandom_range(0, 3));
     for (int i = 0; i < words_per_config; i++) begin
@@ -660,16 +847,21 @@ module tb_seq;
     model = new();
     epoch = '0;
     errors = 0;
+    slot_errors = 0;
     directed_failures = 0;
     field_i = {(NUM_CONDITIONS * SPC) {FIELD_NONE}};
     if (!$value$plusargs("configs=%d", configs)) configs = 200;
     if (!$value$plusargs("words=%d", words_per_config)) words_per_config = 300;
 
-    for (int s = 0; s < NUM_SLOTS; s++) slot_cfg_i[s].proto = PROTO_UART;
+    slot_ref = new();
+    line_bubble_pct = 20;
+    plan_slot_cfg = '0;
+    plan_cond_cfg = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) plan_slot_cfg[s].proto = PROTO_UART;
     for (int k = 0; k < NC; k++) begin
-      cond_cfg_i[k].enable = 1'b1;
-      cond_cfg_i[k].slot_mask[k%NUM_SLOTS] = 1'b1;
-      cond_cfg_i[k].cmp_mask[k%NUM_SLOTS] = 4'b0001;
+      plan_cond_cfg[k].enable = 1'b1;
+      plan_cond_cfg[k].slot_mask[k%NUM_SLOTS] = 1'b1;
+      plan_cond_cfg[k].cmp_mask[k%NUM_SLOTS] = 4'b0001;
     end
 
     repeat (3) @(negedge clk_i);
@@ -682,17 +874,23 @@ module tb_seq;
     directed_min_holdoff();
     directed_wide();
     directed_passed_timeout();
+    directed_slots();
     $display("directed cases: %0d failed, %0d mismatches so far", directed_failures, errors);
 
     for (int i = 0; i < configs; i++) random_config(words_per_config);
     do_disarm();
     flush_pipe();
+    if ($test$plusargs("full_count")) full_count();
 
     $display("words checked %0d, triggers %0d, re-arms %0d, overruns %0d, resets %0d",
              checked_words, triggers_seen, rearms_seen, overruns_seen, resets_done);
     $display("model: %s", model.tallies());
-    if (errors == 0 && directed_failures == 0) $display("tb_seq PASS");
-    else $display("tb_seq FAIL: %0d mismatches, %0d directed failures", errors, directed_failures);
+    $display("slot controllers: %0d restarts, %0d mismatches", slot_restarts_seen, slot_errors);
+    if (errors == 0 && slot_errors == 0 && directed_failures == 0) $display("tb_seq PASS");
+    else begin
+      $display("tb_seq FAIL: %0d mismatches, %0d slot mismatches, %0d directed failures", errors,
+               slot_errors, directed_failures);
+    end
     $finish;
   end
 
