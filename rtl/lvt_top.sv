@@ -86,6 +86,11 @@ module lvt_top
   logic                                                  rearm_valid;
   logic                                                  single_trigger;
   logic         [     NUM_SLOTS-1:0]                     slot_enable;
+  // The slot restart reaches the slots and the tree once their ports are in.
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [     NUM_SLOTS-1:0]                     slot_restart;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [     NUM_SLOTS-1:0]                     slot_run;
 
   lvt_regs #(
       .NUM_CHANNELS  (NUM_CHANNELS),
@@ -118,7 +123,7 @@ module lvt_top
       .rearm_ts_i      (rearm_ts),
       .rearm_valid_i   (rearm_valid),
       .single_trigger_i(single_trigger),
-      .slot_run_i      (slot_enable),
+      .slot_run_i      (slot_run),
       .glitch_o        (glitch_cfg),
       .qual_cfg_o      (qual_cfg),
       .slot_cfg_o      (slot_cfg),
@@ -248,6 +253,7 @@ module lvt_top
       .fire_i       (fire),
       .source_i     (source),
       .field_i      (field),
+      .line_tag_i   (line_tag),
       .tag_o        (seq_tag),
       .trigger_o    (seq_trigger),
       .trig_pos_o   (trig_pos),
@@ -259,7 +265,9 @@ module lvt_top
       .arm_state_o  (arm_state),
       .state_o      (seq_state),
       .overrun_o    (overrun),
-      .slot_enable_o(slot_enable)
+      .slot_enable_o(slot_enable),
+      .slot_restart_o(slot_restart),
+      .slot_run_o   (slot_run)
   );
 
   // TIMESTAMP AND RECORD
