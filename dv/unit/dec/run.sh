@@ -14,7 +14,7 @@ for build in large small; do
   esac
   dir="build/dec-$build"
   mkdir -p "$dir"
-  rm -f "$dir"/seed*.log
+  rm -f "$dir"/seed*.log "$dir"/i2c_seed*.log
   if ! verilator --binary --timing --assert -j 2 -Wno-fatal \
       --x-assign unique --x-initial unique \
       -Irtl -Mdir "$dir/obj" --top-module tb_dec $params \
@@ -24,6 +24,26 @@ for build in large small; do
     echo "$build: build failed, see $dir/build.log"
     failed=$((failed + ${#seeds[@]}))
     continue
+  fi
+  if ! verilator --binary --timing --assert -j 2 -Wno-fatal \
+      --x-assign unique --x-initial unique \
+      -Irtl -Mdir "$dir/i2c" --top-module tb_bitrec_i2c $params \
+      rtl/lvt_pkg.sv rtl/lvt_bitrec_i2c.sv dv/unit/dec/tb_bitrec_i2c.sv \
+      >"$dir/build_i2c.log" 2>&1; then
+    echo "$build: I2C bit recovery build failed, see $dir/build_i2c.log"
+    failed=$((failed + ${#seeds[@]}))
+  else
+    for seed in "${seeds[@]}"; do
+      log="$dir/i2c_seed$seed.log"
+      if "$dir/i2c/Vtb_bitrec_i2c" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+          >"$log" 2>&1 && grep -q "tb_bitrec_i2c PASS" "$log"; then
+        passed=$((passed + 1))
+        echo "$build I2C bit recovery seed $seed: pass"
+      else
+        failed=$((failed + 1))
+        echo "$build I2C bit recovery seed $seed: FAIL, see $log"
+      fi
+    done
   fi
   for seed in "${seeds[@]}"; do
     log="$dir/seed$seed.log"
