@@ -8,7 +8,10 @@ module lvt_bitrec_i2c
     parameter int unsigned DECISION_LANES = 3
 ) (
     input  logic                           clk_i,
+    // Assertions use rst_ni in disable iff, which lint counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
     input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic                           enable_i,
     input  logic                           valid_i,
     input  logic                           restart_i,
@@ -22,7 +25,6 @@ module lvt_bitrec_i2c
     output marker_t   [    NumMarkers-1:0] marker_o
 );
 
-  localparam int unsigned PosBits = $clog2(SPC);
   localparam int unsigned FloorW = 3;
 
   // LINE STATE
@@ -54,68 +56,104 @@ module lvt_bitrec_i2c
     end
   end
 
-  // SAMPLE CHAIN
-  logic [SPC-1:0] take, take_value, restart_at;
-  logic open, captured, value;
-
-  always_comb begin
-    open = entry.open;
-    captured = entry.captured;
-    value = entry.value;
-    take = '0;
-    take_value = '0;
-    restart_at = '0;
-    for (int pos = 0; pos < SPC; pos++) begin
-      restart_at[pos] = start[pos] & open;
-      take[pos] = fall[pos] & captured;
-      take_value[pos] = value;
-      if (condition[pos] || fall[pos]) captured = 1'b0;
-      if (rise[pos]) begin
-        captured = 1'b1;
-        value = sda_level_i[pos];
+  // LINE STATE BEFORE EACH SAMPLE
+  // Each state bit is the last set or clear before the sample, written as a sum
+  // of products rather than a chain of 16 steps to keep the logic shallow.
+  function automatic logic [SPC:0] state_before(logic [SPC-1:0] set, logic [SPC-1:0] clear,
+                                                logic entry_value);
+    logic [SPC:0] result;
+    logic [SPC-1:0] later;
+    for (int pos = 0; pos <= SPC; pos++) begin
+      later = '0;
+      for (int index = 0; index < pos; index++) later[index] = 1'b1;
+      result[pos] = entry_value & ~|(clear & later);
+      for (int index = 0; index < pos; index++) begin
+        later[index] = 1'b0;
+        result[pos] = result[pos] | (set[index] & ~|(clear & later));
       end
-      if (start[pos]) open = 1'b1;
-      if (stop[pos]) open = 1'b0;
     end
-  end
+    return result;
+  endfunction
+
+  logic [SPC:0] open_at, captured_at, value_at;
+  logic [SPC-1:0] take, take_value, restart_at;
+
+  assign open_at     = state_before(start, stop, entry.open);
+  assign captured_at = state_before(rise, fall | condition, entry.captured);
+  assign value_at    = state_before(rise & sda_level_i, rise & ~sda_level_i, entry.value);
+  assign take        = fall & captured_at[SPC-1:0];
+  assign take_value  = value_at[SPC-1:0];
+  assign restart_at  = start & open_at[SPC-1:0];
 
   // KEPT DECISIONS
-  // Kept falls are at least 6 apart, so one priority pick per lane finds them.
-  logic [SPC-1:0] kept, dropped;
-  logic [PosW:0] next_free;
+  // Lanes are one-hot over positions. Each lane takes the first fall at or
+  // after the floor left by the lane before it.
+  function automatic logic [SPC-1:0] first_one(logic [SPC-1:0] bits);
+    logic [SPC-1:0] result;
+    logic seen;
+    seen = 1'b0;
+    for (int pos = 0; pos < SPC; pos++) begin
+      result[pos] = bits[pos] & ~seen;
+      seen = seen | bits[pos];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [SPC-1:0] from_floor(logic [SPC-1:0] lane);
+    logic [SPC-1:0] result;
+    logic seen;
+    seen = 1'b0;
+    for (int pos = 0; pos < SPC; pos++) begin
+      if (pos >= DecisionFloor) seen = seen | lane[(pos+SPC-DecisionFloor)%SPC];
+      result[pos] = seen;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [PosW-1:0] encode(logic [SPC-1:0] onehot);
+    logic [PosW-1:0] result;
+    result = '0;
+    for (int pos = 0; pos < SPC; pos++) if (onehot[pos]) result = result | PosW'(pos);
+    return result;
+  endfunction
+
+  logic [DECISION_LANES-1:0][SPC-1:0] lane_at;
+  logic [SPC-1:0] allowed, entry_allowed, kept, dropped;
+  logic [FloorW-1:0] floor_next;
   logic overflow;
   decision_t [DECISION_LANES-1:0] decision;
 
   always_comb begin
+    for (int pos = 0; pos < SPC; pos++) begin
+      entry_allowed[pos] = (pos >= DecisionFloor) || (FloorW'(pos) >= entry.floor);
+    end
+    allowed = entry_allowed;
     kept = '0;
     decision = '0;
-    next_free = (PosW + 1)'(entry.floor);
     for (int lane = 0; lane < DECISION_LANES; lane++) begin
-      for (int pos = SPC - 1; pos >= 0; pos--) begin
-        if (take[pos] && (PosW + 1)'(pos) >= next_free) begin
-          decision[lane].valid = 1'b1;
-          decision[lane].value = take_value[pos];
-          decision[lane].pos   = PosW'(pos);
-        end
-      end
-      if (decision[lane].valid) begin
-        kept[decision[lane].pos[PosBits-1:0]] = 1'b1;
-        next_free = (PosW + 1)'(decision[lane].pos) + (PosW + 1)'(DecisionFloor);
-      end
+      lane_at[lane] = first_one(take & allowed);
+      allowed = from_floor(lane_at[lane]);
+      kept = kept | lane_at[lane];
+      decision[lane].valid = |lane_at[lane];
+      decision[lane].value = |(lane_at[lane] & take_value);
+      decision[lane].pos = encode(lane_at[lane]);
     end
-    dropped  = take & ~kept;
-    overflow = 1'b0;
-    for (int pos = 0; pos < SPC; pos++) begin
-      if (take[pos] && (PosW + 1)'(pos) >= next_free) overflow = 1'b1;
+    overflow = |(take & allowed);
+    dropped = take & ~kept;
+
+    // Only a decision in the last five samples reaches into the next word.
+    floor_next = '0;
+    for (int pos = SPC - DecisionFloor + 1; pos < SPC; pos++) begin
+      if (kept[pos]) floor_next = floor_next | FloorW'(pos + DecisionFloor - SPC);
     end
   end
 
   // NEXT STATE
   always_comb begin
-    state_d.open = open;
-    state_d.captured = captured;
-    state_d.value = value;
-    state_d.floor = (next_free > (PosW + 1)'(SPC)) ? FloorW'(next_free - (PosW + 1)'(SPC)) : '0;
+    state_d.open = open_at[SPC];
+    state_d.captured = captured_at[SPC];
+    state_d.value = value_at[SPC];
+    state_d.floor = floor_next;
     if (!valid_i) state_d = entry;
   end
 
@@ -127,27 +165,23 @@ module lvt_bitrec_i2c
   // MARKERS
   // A position holds at most one marker, because a condition never shares its
   // sample with an SCL edge and a rate error sits on an SCL fall.
-  logic [SPC-1:0] pending;
-  logic picked;
+  logic [SPC-1:0] pending, remaining;
+  logic [NumMarkers-1:0][SPC-1:0] marker_at;
   marker_t [NumMarkers-1:0] marker;
 
   always_comb begin
     pending = condition | dropped;
-    marker  = '0;
+    remaining = pending;
+    marker = '0;
     for (int index = 0; index < NumMarkers; index++) begin
-      picked = 1'b0;
-      for (int pos = 0; pos < SPC; pos++) begin
-        if (pending[pos] && !picked) begin
-          picked = 1'b1;
-          pending[pos] = 1'b0;
-          marker[index].valid = 1'b1;
-          marker[index].pos = PosW'(pos);
-          if (dropped[pos]) marker[index].kind = MARK_RATE_ERR;
-          else if (stop[pos]) marker[index].kind = MARK_STOP;
-          else if (restart_at[pos]) marker[index].kind = MARK_RESTART;
-          else marker[index].kind = MARK_START;
-        end
-      end
+      marker_at[index] = first_one(remaining);
+      remaining = remaining & ~marker_at[index];
+      marker[index].valid = |marker_at[index];
+      marker[index].pos = encode(marker_at[index]);
+      if (|(marker_at[index] & dropped)) marker[index].kind = MARK_RATE_ERR;
+      else if (|(marker_at[index] & stop)) marker[index].kind = MARK_STOP;
+      else if (|(marker_at[index] & restart_at)) marker[index].kind = MARK_RESTART;
+      else if (|(marker_at[index] & start)) marker[index].kind = MARK_START;
     end
   end
 

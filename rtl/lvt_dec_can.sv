@@ -26,7 +26,8 @@ module lvt_dec_can
   localparam int unsigned CountW = 5;
   localparam int unsigned RunW = 3;
   localparam int unsigned IdleW = 4;
-  localparam logic [IdleW-1:0] IdleNeeded = 4'd9;  // recessive decisions before a start of frame
+  localparam logic [IdleW-1:0] IdleFull = 4'd11;  // recessive decisions before a start of frame
+  localparam logic [IdleW-1:0] IdleShort = 4'd9;  // the same after a frame without error
   localparam logic [RunW-1:0] StuffRun = 3'd5;
 
   typedef enum logic [3:0] {
@@ -59,9 +60,10 @@ module lvt_dec_can
     logic              run_value;   // destuffing run
     logic [RunW-1:0]   run_length;
     logic [IdleW-1:0]  recessive;   // consecutive recessive decisions, saturating
+    logic              clean_end;   // the last frame reached its seventh EOF bit
   } can_state_t;
 
-  localparam can_state_t StateIdle = '{field: CanIdle, recessive: IdleNeeded, default: '0};
+  localparam can_state_t StateIdle = '{field: CanIdle, default: '0};
 
   can_state_t state_d;
   can_state_t state_q;
@@ -143,7 +145,7 @@ module lvt_dec_can
         if (!stuffed) begin
           unique case (state.field)
             CanIdle: begin
-              if (!value && state.recessive >= IdleNeeded) begin
+              if (!value && state.recessive >= (state.clean_end ? IdleShort : IdleFull)) begin
                 frame_start[i] = 1'b1;
                 lane_o[i] = field_bit(CAN_SOF, value, '0, '0, decision_i[i].pos);
                 state.field = CanId;
@@ -155,7 +157,8 @@ module lvt_dec_can
               end
             end
             CanId: begin
-              lane_o[i] = field_bit(CAN_ID, value, state.count, 5'd10, decision_i[i].pos);
+              // The base bits open the 29-bit instance, and a standard frame ends it at IDE.
+              lane_o[i] = field_bit(CAN_ID, value, state.count, 5'd28, decision_i[i].pos);
               lane_o[i].last = 1'b0;
               if (state.count == 5'd10) begin
                 state.field = CanBit12;
@@ -269,6 +272,7 @@ module lvt_dec_can
               end
               if (state.count == 5'd6) begin
                 state.field = CanIdle;
+                state.clean_end = 1'b1;
               end
               state.count = state.count + 1'b1;
             end
@@ -276,12 +280,14 @@ module lvt_dec_can
           endcase
         end
 
+        state.recessive = !value ? '0
+                        : state.recessive >= IdleFull ? IdleFull
+                        : state.recessive + 1'b1;
         if (error) begin
           state.field = CanIdle;
+          state.recessive = '0;
+          state.clean_end = 1'b0;
         end
-        state.recessive = !value ? '0
-                        : state.recessive >= IdleNeeded ? IdleNeeded
-                        : state.recessive + 1'b1;
       end
     end
 

@@ -86,8 +86,10 @@ module lvt_dec_i2c
     logic                  value;
     logic       [     3:0] index;
     logic       [PosW-1:0] pos;
+    logic                  partial;
 
     state = restart_i ? '0 : state_q;
+    partial = 1'b0;
     lane_o = '0;
     event_marker = '0;
 
@@ -98,16 +100,30 @@ module lvt_dec_i2c
           event_marker[m].pos = marker_i[m].pos;
           unique case (marker_i[m].kind)
             MARK_START, MARK_RESTART: begin
+              // The name follows the decoder's own transfer, which a bit-rate error has
+              // closed even where the bus still counts the next START as repeated.
               event_marker[m].valid = 1'b1;
               event_marker[m].frame_start = 1'b1;
-              event_marker[m].field = marker_i[m].kind == MARK_START ? I2C_START : I2C_RESTART;
+              event_marker[m].field = state.phase == I2cClosed ? I2C_START : I2C_RESTART;
               state = '0;
               state.synced = 1'b1;
               state.phase = I2cAddress;
             end
             MARK_STOP: begin
+              // A 10-bit address ends at A0, or at a read bit, so it stays open through
+              // the read bit and, for a write, through the second address byte.
+              unique case (state.phase)
+                I2cAddress:
+                partial = state.bit_index == '0 ? 1'b0
+                        : state.bit_index < 4'd7 ? 1'b1
+                        : state.bit_index == 4'd7 ? state.ten_bit
+                        : state.ten_bit && !state.read;
+                I2cAddress2: partial = state.bit_index != AckBit;
+                I2cData: partial = state.bit_index != '0 && state.bit_index != AckBit;
+                default: partial = 1'b0;
+              endcase
               event_marker[m].valid = state.synced;
-              event_marker[m].abort = state.phase != I2cClosed && state.bit_index != '0;
+              event_marker[m].abort = partial;
               event_marker[m].field = I2C_STOP;
               state.phase = I2cClosed;
               state.bit_index = '0;
@@ -214,7 +230,9 @@ module lvt_dec_i2c
                 || (start_at[1] && event_marker[1].pos <= lane_o[i].pos))
   end
 
-  `LVT_ASSERT(OneFrameStart_A, !(start_at[0] && start_at[1]))
+  // A START and a repeated START can share a word, but never a sample.
+  `LVT_ASSERT(StartsOrdered_A,
+              start_at[0] && start_at[1] |-> event_marker[0].pos < event_marker[1].pos)
   `LVT_ASSERT(BitIndexRange_A, state_q.bit_index <= AckBit)
   `LVT_ASSERT(OpenNeedsSync_A, state_q.phase != I2cClosed |-> state_q.synced)
 

@@ -147,7 +147,7 @@ module lvt_dec_lin
               lane_o[k].err_field = LIN_FRAME_ERR;
             end
             state.in_byte = 1'b0;
-            if (state.byte_number == state.data_bytes + 4'd2) begin
+            if (!value || state.byte_number == state.data_bytes + 4'd2) begin
               state.open = 1'b0;
             end
             state.byte_number = state.byte_number + 1'b1;

@@ -55,9 +55,10 @@ module lvt_fe_reg
   `LVT_ASSERT(MarkerPacked_A, marker_i[1].valid |-> marker_i[0].valid)
   `LVT_ASSERT(MarkerOrder_A,
               marker_i[0].valid && marker_i[1].valid |-> marker_i[0].pos <= marker_i[1].pos)
-  `LVT_ASSERT(
-      OneFrameStart_A,
-      !(marker_i[0].valid && marker_i[0].frame_start && marker_i[1].valid && marker_i[1].frame_start))
+  // Two frame starts can share a word (I2C START and repeated START), never a position.
+  `LVT_ASSERT(StartsApart_A,
+              marker_i[0].valid && marker_i[0].frame_start && marker_i[1].valid
+                  && marker_i[1].frame_start |-> marker_i[0].pos < marker_i[1].pos)
   `LVT_ASSERT(BubbleEmpty_A, !tag_i.valid |-> lane_used == '0 && !marker_i[0].valid)
 
 endmodule

@@ -312,6 +312,8 @@ package dec_tb_pkg;
     longint unsigned last_decision;
     bit              any_decision;
     int unsigned     frame_count;
+    int unsigned     can_recessive;  // recessive decisions since the last dominant one or error
+    bit              can_short;      // the last frame ended without error
     bit              i2c_partial;  // last transfer left a byte open
     bit              any_start;
     longint unsigned last_start_word;
@@ -338,10 +340,6 @@ package dec_tb_pkg;
       dec_event ev;
       if (sample < cursor) sample = cursor;
       if (markers_in_word.exists(word_of(sample)) && markers_in_word[word_of(sample)] >= 2) begin
-        sample = (word_of(sample) + 1) * spc;
-      end
-      // One frame start per word is a design limit, so a second one moves on.
-      if (starts_frame && any_start && word_of(sample) == last_start_word) begin
         sample = (word_of(sample) + 1) * spc;
       end
       if (starts_frame) begin
@@ -642,6 +640,7 @@ package dec_tb_pkg;
 
     function void can_bit(bit value, fe_lane_t lane, fe_marker_t marker, int unsigned period);
       void'(add_decision(cursor + bit_gap(period), value, 0, lane, marker));
+      can_recessive = value ? can_recessive + 1 : 0;
     endfunction
 
     function void can_idle(int unsigned count, bit value, int unsigned period);
@@ -654,6 +653,8 @@ package dec_tb_pkg;
 
     // Error flag, error delimiter and intermission after a fault
     function void can_error_tail(int unsigned period);
+      can_recessive = 0;
+      can_short = 0;
       can_idle(6, 0, period);
       can_idle(9, 1, period);
     endfunction
@@ -687,8 +688,9 @@ package dec_tb_pkg;
       stop.abort = 1;
       stop.field = FIELD_NONE;
 
-      // bus idle before the start of frame
+      // bus idle before the start of frame, 11 recessive bits after an error or a restart
       can_idle(frame.idle_bits, 1, cfg.period);
+      while (can_recessive < (can_short ? 9 : 11)) can_idle(1, 1, cfg.period);
 
       // fields before stuffing
       bits.push_back(0);
@@ -696,7 +698,7 @@ package dec_tb_pkg;
       base = frame.extended ? frame.id[28:18] : frame.id[10:0];
       for (int k = 0; k < 11; k++) begin
         bits.push_back(base[10-k]);
-        lanes.push_back(can_lane(CAN_ID, base[10-k], 10 - k, 10, k == 0, 0));
+        lanes.push_back(can_lane(CAN_ID, base[10-k], 28 - k, 28, k == 0, 0));
       end
       lane = '0;
       bits.push_back(frame.extended ? 1'b1 : frame.rtr);
@@ -817,7 +819,9 @@ package dec_tb_pkg;
         // A dominant last bit starts an overload frame and is no error.
         if (frame.fault == CAN_BAD_EOF && k == 6 && frame.fault_index == 6) begin
           can_bit(0, can_lane(CAN_EOF, 0, 0, 6, 0, 1), none, cfg.period);
-          can_error_tail(cfg.period);
+          can_short = 1;
+          can_idle(6, 0, cfg.period);
+          can_idle(9, 1, cfg.period);
           return;
         end
         if (frame.fault == CAN_BAD_EOF && k == int'(frame.fault_index)) begin
@@ -830,12 +834,13 @@ package dec_tb_pkg;
         end
         can_bit(1, can_lane(CAN_EOF, 1, 6 - k, 6, k == 0, k == 6), none, cfg.period);
       end
+      can_short = 1;
       // An overload flag starts after only 8 recessive bits, so it is no start of frame.
       if (frame.overload) begin
         can_idle(6, 0, cfg.period);
         can_idle(9, 1, cfg.period);
       end else begin
-        can_idle(2, 1, cfg.period);
+        can_idle($urandom_range(1, 2), 1, cfg.period);
       end
     endfunction
 
@@ -909,7 +914,8 @@ package dec_tb_pkg;
                cfg);
       // A bad sync byte closes the frame, so its stop bit reports nothing.
       if (frame.bad_sync) events[events.size()-1].exp_lane.err_valid = 0;
-      open = !frame.bad_sync;
+      // A low stop bit closes the frame as well.
+      open = !frame.bad_sync && !frame.stop_low[0];
 
       pid[5:0] = frame.id;
       pid[6] = frame.id[0] ^ frame.id[1] ^ frame.id[2] ^ frame.id[4];
@@ -917,6 +923,7 @@ package dec_tb_pkg;
       if (frame.bad_parity) pid[7] = !pid[7];
       lin_byte(pid, LIN_PID, 0, open, frame.stop_low[1],
                frame.bad_parity ? LIN_PARITY_ERR : FIELD_NONE, cfg);
+      open = open && !frame.stop_low[1];
 
       length = frame.id < 32 ? 2 : frame.id < 48 ? 4 : 8;
       sum = (cfg.enhanced && frame.id < 60) ? {1'b0, pid} : '0;
@@ -926,6 +933,7 @@ package dec_tb_pkg;
         sum   = sum + value;
         if (sum[8]) sum = sum - 255;
         lin_byte(value, LIN_DATA, b, open, frame.stop_low[2+b], FIELD_NONE, cfg);
+        open = open && !frame.stop_low[2+b];
       end
       checksum = ~sum[7:0];
       if (frame.bad_checksum) checksum = checksum ^ (8'h1 << $urandom_range(0, 7));
@@ -1039,7 +1047,7 @@ package dec_tb_pkg;
           i2c_bit(value, i2c_lane(I2C_DATA, value, 7 - k, 7, k == 0, k == 7, int'(transfer.bytes)),
                   cfg);
         end
-        bits_in_byte = int'(transfer.partial_bits) % 9;
+        bits_in_byte = int'(transfer.partial_bits) % 8;
       end
       if (transfer.ending == I2C_END_RATE) begin
         marker = '0;
@@ -1091,6 +1099,8 @@ package dec_tb_pkg;
         end else if (cfg.lin) begin
           for (int f = 0; f < int'(cfg.frames); f++) lin_frame_events(cfg);
         end else if (cfg.can) begin
+          can_recessive = 0;
+          can_short = 0;
           for (int f = 0; f < int'(cfg.frames); f++) can_frame_events(cfg);
         end else begin
           for (int f = 0; f < int'(cfg.frames); f++) uart_frame_events(cfg);
@@ -1104,6 +1114,11 @@ package dec_tb_pkg;
       foreach (restart_words[r]) begin
         foreach (events[e]) begin
           if (events[e].sample < restart_words[r] * spc) continue;
+          // The slot restart closes any I2C transfer, so the next START is no repeated START.
+          if (events[e].starts_frame && events[e].is_marker && events[e].kind == MARK_RESTART) begin
+            events[e].kind = MARK_START;
+            events[e].exp_marker.field = I2C_START;
+          end
           if (events[e].starts_frame) break;
           events[e].exp_lane.valid = 0;
           events[e].exp_lane.err_valid = 0;
