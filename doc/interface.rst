@@ -219,13 +219,17 @@ Synchronous modes (SPI, I2C)
     active at ``c`` gives a decision at ``c`` with the data level at ``c``. An
     active edge at a release sample is not taken.
   - A dropped decision (floor) gives a bit-rate error marker at its sample.
-  - I2C (not built yet). START is SDA falling while SCL is high, STOP is SDA
-    rising while SCL is high, and a START while a transfer is open is a
-    repeated START. Each marker is placed at the SDA edge. SDA is captured at
-    each SCL rising edge, and the decision is issued at the following SCL
-    falling edge, with that falling edge's position. A START or STOP before the
-    falling edge discards the captured bit, so a STOP or repeated START never
-    creates a data bit.
+  - I2C. START is SDA falling while SCL is high, STOP is SDA rising while SCL
+    is high, and a START while a transfer is open is a repeated START. A
+    transfer is open from a START to the next STOP, and a slot restart closes
+    it. Each marker is placed at the SDA edge. An SDA edge counts as START or
+    STOP only when SCL is high at its sample and at the sample before, so an
+    SDA edge in the same sample as an SCL edge is a data change. SDA is
+    captured at each SCL rising edge, and the decision is issued at the
+    following SCL falling edge, with that falling edge's position. A START or
+    STOP before the falling edge discards the captured bit, so a STOP or
+    repeated START never creates a data bit. A falling edge with no captured
+    bit gives nothing.
 
 Decoders and field events
 -------------------------
@@ -279,14 +283,15 @@ SPI fields
 
 I2C fields
   A transfer opens at a START and closes at a STOP. Decisions outside a
-  transfer, and every decision after a restart until the first START, are
-  ignored.
+  transfer, and every decision and marker after a restart until the first
+  START, are ignored.
 
   - START gives a frame start marker with ``I2C_START``. A START while a
     transfer is open gives a frame start marker with ``I2C_RESTART``. Both
     restart the byte, acknowledge and data counts.
   - STOP gives a marker with ``I2C_STOP``. It is also an abort when an
-    ``I2C_ADDR`` or ``I2C_DATA`` instance has some but not all of its bits.
+    ``I2C_ADDR`` or ``I2C_DATA`` instance has started and not ended. A 10-bit
+    address ends at A0, or at an ``I2C_RW`` bit of 1.
   - Bits come in groups of nine, eight byte bits most significant first and
     then an acknowledge bit.
   - The first byte of a transfer is the address byte. Its first seven bits are
@@ -308,7 +313,7 @@ I2C fields
     with the occurrence counting acknowledges from 0 since the last START or
     repeated START.
   - A bit-rate error gives an abort marker with ``BITRATE_ERR`` and closes the
-    transfer until the next START.
+    transfer, so the next START gives ``I2C_START``.
 
 LIN fields
   A frame opens at a break-end marker, which gives a frame start marker with
@@ -343,7 +348,7 @@ CAN fields
     11 consecutive recessive decisions come before it. The last frame having
     ended without error (its seventh EOF bit decided) lowers this to 9, and the
     count then includes the ACK delimiter and EOF bits. After a restart and
-    after an error the count starts from 0. The start of frame gives a frame
+    after an error the count starts from 0 with the next decision. The start of frame gives a frame
     start marker and a ``CAN_SOF`` bit (value 0).
   - Destuffing. From the start of frame to the last CRC bit, after five
     consecutive decisions of equal value (stuff bits included) the next
@@ -379,7 +384,8 @@ CAN fields
   - ``CAN_EOF`` has 7 bits of value 1. A dominant decision in its first six
     bits gives ``CAN_FORM_ERR`` on its lane and an abort marker instead of a
     field bit, and the frame ends. A dominant seventh bit is an overload
-    condition, not an error, and is reported as the field bit.
+    condition, not an error, and is reported as the field bit. The frame has
+    then ended without error.
   - After an error the decoder hunts for a start of frame with the count of 11.
 
 Comparators
