@@ -61,7 +61,7 @@ module lvt_bitrec_i2c
   // of products rather than a chain of 16 steps to keep the logic shallow.
   function automatic logic [SPC:0] state_before(logic [SPC-1:0] set, logic [SPC-1:0] clear,
                                                 logic entry_value);
-    logic [SPC:0] result;
+    logic [  SPC:0] result;
     logic [SPC-1:0] later;
     for (int pos = 0; pos <= SPC; pos++) begin
       later = '0;
@@ -69,7 +69,7 @@ module lvt_bitrec_i2c
       result[pos] = entry_value & ~|(clear & later);
       for (int index = 0; index < pos; index++) begin
         later[index] = 1'b0;
-        result[pos] = result[pos] | (set[index] & ~|(clear & later));
+        result[pos]  = result[pos] | (set[index] & ~|(clear & later));
       end
     end
     return result;
@@ -200,8 +200,9 @@ module lvt_bitrec_i2c
 
   `LVT_ASSERT(I2cLanesFit, enable_i && valid_i |-> !overflow)
   `LVT_ASSERT(I2cOneMarkerPerSample, enable_i && valid_i |-> (condition & take) == '0)
-  `LVT_ASSERT(I2cEdgesMatchLevels,
-              enable_i && valid_i |-> scl_edge_i == scl_change && sda_edge_i == sda_change)
+  `LVT_ASSERT(
+      I2cEdgesMatchLevels,
+      enable_i && valid_i && !restart_i |-> scl_edge_i == scl_change && sda_edge_i == sda_change)
   `LVT_ASSERT(I2cFloorInRange, state_q.floor < FloorW'(DecisionFloor))
 
 endmodule

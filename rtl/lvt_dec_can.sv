@@ -327,5 +327,6 @@ module lvt_dec_can
   `LVT_ASSERT(OneFrameStart_A, $countones(frame_start) <= 1)
   `LVT_ASSERT(MarkerBudget_A, $countones(frame_start | frame_abort) <= NumMarkers)
   `LVT_ASSERT(RunInRange_A, state_q.run_length <= StuffRun)
+  `LVT_ASSERT(IdleCountInRange_A, state_q.recessive <= IdleFull)
 
 endmodule

@@ -41,6 +41,10 @@ module lvt_fe_reg
 
   // ASSERTIONS
   logic [DECISION_LANES-1:0] lane_used;
+  logic                      two_starts;
+
+  assign two_starts = marker_i[0].valid && marker_i[0].frame_start
+                   && marker_i[1].valid && marker_i[1].frame_start;
 
   for (genvar i = 0; i < DECISION_LANES; i++) begin : g_used
     assign lane_used[i] = lane_i[i].valid || lane_i[i].err_valid;
@@ -55,10 +59,9 @@ module lvt_fe_reg
   `LVT_ASSERT(MarkerPacked_A, marker_i[1].valid |-> marker_i[0].valid)
   `LVT_ASSERT(MarkerOrder_A,
               marker_i[0].valid && marker_i[1].valid |-> marker_i[0].pos <= marker_i[1].pos)
+
   // Two frame starts can share a word (I2C START and repeated START), never a position.
-  `LVT_ASSERT(StartsApart_A,
-              marker_i[0].valid && marker_i[0].frame_start && marker_i[1].valid
-                  && marker_i[1].frame_start |-> marker_i[0].pos < marker_i[1].pos)
+  `LVT_ASSERT(StartsApart_A, two_starts |-> marker_i[0].pos < marker_i[1].pos)
   `LVT_ASSERT(BubbleEmpty_A, !tag_i.valid |-> lane_used == '0 && !marker_i[0].valid)
 
 endmodule

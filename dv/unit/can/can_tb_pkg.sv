@@ -23,13 +23,13 @@ package can_tb_pkg;
 
   // FRAME CONTENT, AS SENT OR AS RECEIVED
   typedef struct {
-    longint     sof;        // decision index of the start of frame
-    bit         extended;
-    bit [28:0]  id;
-    bit         rtr;
-    bit [3:0]   dlc;
-    bit [7:0]   data[8];
-    end_e       ending;
+    longint    sof;       // decision index of the start of frame
+    bit        extended;
+    bit [28:0] id;
+    bit        rtr;
+    bit [3:0]  dlc;
+    bit [7:0]  data[8];
+    end_e      ending;
   } frame_t;
 
   function automatic bit [14:0] crc15(bit bits[$]);
@@ -38,7 +38,7 @@ package can_tb_pkg;
     foreach (bits[n]) begin
       bit next;
       next = bits[n] ^ crc[14];
-      crc = {crc[13:0], 1'b0};
+      crc  = {crc[13:0], 1'b0};
       if (next) crc = crc ^ 15'h4599;
     end
     return crc;
@@ -63,14 +63,14 @@ package can_tb_pkg;
   // Builds the bus decisions of data and remote frames with CAN 2.0 stuffing
   // and CRC-15, error and overload frames, and the gaps between frames.
   class can_builder;
-    bit     bus[$];
+    bit bus[$];
     frame_t sent[$];
-    bit     sent_expected[$];  // start of frame meets the recessive count
-    bit     last_clean;        // last frame taken by a receiver ended without error
-    int     stuff_after_id;
-    int     stuff_after_crc;
-    int     short_gap_after_error;
-    int     gap_count[int];
+    bit sent_expected[$];  // start of frame meets the recessive count
+    bit last_clean;  // last frame taken by a receiver ended without error
+    int stuff_after_id;
+    int stuff_after_crc;
+    int short_gap_after_error;
+    int gap_count[int];
 
     function new();
       last_clean = 0;
@@ -115,26 +115,27 @@ package can_tb_pkg;
     endfunction
 
     // Stuffed bits, with the index of each stuff bit and the unstuffed bit before it
-    function void stuff(bit bits[$], ref bit out[$], ref int stuff_index[$], ref int stuff_source[$]);
+    function void stuff(bit bits[$], ref bit out[$], ref int stuff_index[$],
+                        ref int stuff_source[$]);
       bit run_value;
       int run_length;
       out.delete();
       stuff_index.delete();
       stuff_source.delete();
-      run_value = 0;
+      run_value  = 0;
       run_length = 0;
       foreach (bits[n]) begin
         out.push_back(bits[n]);
         if (run_length > 0 && bits[n] == run_value) run_length++;
         else begin
-          run_value = bits[n];
+          run_value  = bits[n];
           run_length = 1;
         end
         if (run_length == 5) begin
           stuff_index.push_back(out.size());
           stuff_source.push_back(n);
           out.push_back(!run_value);
-          run_value = !run_value;
+          run_value  = !run_value;
           run_length = 1;
         end
       end
@@ -190,12 +191,13 @@ package can_tb_pkg;
       frame.sof = bus.size();
       frame.ending = END_CLEAN;
       if (expected && stuffed_id) stuff_after_id++;
-      if (expected && stuff_source.size() > 0 && stuff_source[$] == bits.size() - 1) stuff_after_crc++;
+      if (expected && stuff_source.size() > 0 && stuff_source[$] == bits.size() - 1)
+        stuff_after_crc++;
 
       // stuffed part, cut at a stuff bit sent with the wrong value
       if (fault == FAULT_STUFF) begin
         int pick;
-        pick = stuff_index[$urandom_range(0, stuff_index.size() - 1)];
+        pick = stuff_index[$urandom_range(0, stuff_index.size()-1)];
         for (int n = 0; n < pick; n++) put(out[n]);
         put(!out[pick]);
         frame.ending = END_STUFF;
@@ -260,18 +262,18 @@ package can_tb_pkg;
   // frame, from the specification's field rules.
   class can_receiver;
     int     recessive;  // consecutive recessive decisions, from 0 after an error or a restart
-    bit     clean;      // the last frame reached its seventh EOF bit
+    bit     clean;  // the last frame reached its seventh EOF bit
     bit     in_frame;
     bit     stuffing;
     bit     run_value;
     int     run_length;
-    bit     bits[$];
+    bit     bits                                                                              [$];
     int     dlc_first;
     int     data_first;
     int     crc_first;
     int     tail;
     frame_t frame;
-    frame_t received[$];
+    frame_t received                                                                          [$];
     longint index;
 
     function new();
@@ -308,7 +310,7 @@ package can_tb_pkg;
                        output fe_marker_t marker);
       int n;
       bit ide;
-      lane = '0;
+      lane   = '0;
       marked = 0;
       marker = '0;
       index++;
@@ -316,9 +318,9 @@ package can_tb_pkg;
       // hunting
       if (!in_frame) begin
         if (!value && recessive >= (clean ? 9 : 11)) begin
-          in_frame = 1;
-          stuffing = 1;
-          run_value = 0;
+          in_frame   = 1;
+          stuffing   = 1;
+          run_value  = 0;
           run_length = 1;
           bits.delete();
           bits.push_back(0);
@@ -354,7 +356,7 @@ package can_tb_pkg;
           close(END_STUFF, marker, marked, 1);
           return;
         end
-        run_value = value;
+        run_value  = value;
         run_length = 1;
         if (crc_first >= 0 && bits.size() == crc_first + 15) stuffing = 0;
         return;
@@ -364,11 +366,11 @@ package can_tb_pkg;
       if (stuffing) begin
         if (value == run_value) run_length++;
         else begin
-          run_value = value;
+          run_value  = value;
           run_length = 1;
         end
         bits.push_back(value);
-        n = bits.size() - 1;
+        n   = bits.size() - 1;
         ide = n > 13 ? bits[13] : 0;
         if (n >= 1 && n <= 11) begin
           lane = field_lane(CAN_ID, value, 29 - n, 28, n == 1, 0);
@@ -398,7 +400,7 @@ package can_tb_pkg;
           frame.dlc[3-k] = value;
           if (k == 3) begin
             data_first = n + 1;
-            crc_first = data_first + 8 * (frame.rtr ? 0 : (frame.dlc > 8 ? 8 : int'(frame.dlc)));
+            crc_first  = data_first + 8 * (frame.rtr ? 0 : (frame.dlc > 8 ? 8 : int'(frame.dlc)));
           end
         end else if (data_first > 0 && n >= data_first && n < crc_first) begin
           int b, k;

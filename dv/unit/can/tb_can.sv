@@ -95,7 +95,7 @@ module tb_can
     longint restart_at[$];
 
     if (!$value$plusargs("frames=%d", num_frames)) num_frames = 600;
-    builder = new;
+    builder  = new;
     receiver = new;
 
     // bus traffic
@@ -143,7 +143,7 @@ module tb_can
       while (positions.size() < take) begin
         int unsigned pos;
         bit used;
-        pos = $urandom_range(0, SPC - 1);
+        pos  = $urandom_range(0, SPC - 1);
         used = 0;
         foreach (positions[i]) if (positions[i] == pos) used = 1;
         if (!used) positions.push_back(pos);
@@ -166,10 +166,10 @@ module tb_can
         expect_t e;
         decision[i].valid = 1;
         decision[i].value = builder.bus[next+i];
-        decision[i].sof = 1'($urandom());
-        decision[i].pos = PosW'(positions[i]);
+        decision[i].sof   = 1'($urandom());
+        decision[i].pos   = PosW'(positions[i]);
         receiver.step(builder.bus[next+i], e.lane, e.marked, e.marker);
-        e.lane.pos = PosW'(positions[i]);
+        e.lane.pos   = PosW'(positions[i]);
         e.marker.pos = PosW'(positions[i]);
         want.push_back(e);
         if (e.marked) want_marker.push_back(e.marker);
@@ -177,7 +177,7 @@ module tb_can
       // junk in unused lanes must be ignored
       for (int i = take; i < int'(DECISION_LANES); i++) begin
         decision[i].value = 1'($urandom());
-        decision[i].pos = PosW'($urandom_range(0, SPC - 1));
+        decision[i].pos   = PosW'($urandom_range(0, SPC - 1));
       end
       next += take;
 
@@ -188,8 +188,8 @@ module tb_can
           if (want[i].lane.valid && want[i].lane.first) count(want[i].lane.field);
           if (want[i].lane.err_valid) count(want[i].lane.err_field);
           if (!lane_equal(lane[i], want[i].lane)) begin
-            report($sformatf("lane %0d %s, expected %s", i, lane_text(lane[i]),
-                             lane_text(want[i].lane)));
+            report($sformatf(
+                   "lane %0d %s, expected %s", i, lane_text(lane[i]), lane_text(want[i].lane)));
           end
         end else if (lane[i].valid || lane[i].err_valid) begin
           report($sformatf("lane %0d %s without a decision", i, lane_text(lane[i])));
@@ -230,7 +230,7 @@ module tb_can
         skip = resync;
         while (next_restart < restart_at.size() && (f + 1 == builder.sent.size()
                || builder.sent[f+1].sof > restart_at[next_restart])) begin
-          skip = 1;
+          skip   = 1;
           resync = 1;
           next_restart++;
         end
@@ -239,8 +239,8 @@ module tb_can
         if (!skip && taken != builder.sent_expected[f]) begin
           start_errors++;
           if (start_errors <= 5) begin
-            $display("tb_can: frame %0d at decision %0d taken %0d, builder expected %0d", f, sent.sof,
-                     taken, builder.sent_expected[f]);
+            $display("tb_can: frame %0d at decision %0d taken %0d, builder expected %0d", f,
+                     sent.sof, taken, builder.sent_expected[f]);
           end
         end
         if (taken && resync && next_restart > 0 && sent.sof >= restart_at[next_restart-1]) begin
@@ -274,21 +274,33 @@ module tb_can
     $display("tb_can:   stuff bit after the last identifier bit %0d, after the last CRC bit %0d",
              builder.stuff_after_id, builder.stuff_after_crc);
     $display("tb_can:   recessive before a start of frame: 9 (%0d), 10 (%0d), 11 (%0d)",
-             builder.gap_count.exists(9) ? builder.gap_count[9] : 0,
-             builder.gap_count.exists(10) ? builder.gap_count[10] : 0,
-             builder.gap_count.exists(11) ? builder.gap_count[11] : 0);
+             builder.gap_count.exists(9) ? builder.gap_count[9] : 0, builder.gap_count.exists(10
+             ) ? builder.gap_count[10] : 0, builder.gap_count.exists(11
+             ) ? builder.gap_count[11] : 0);
     $display("tb_can:   short gaps after an error %0d, restarts %0d, inside a frame %0d",
              builder.short_gap_after_error, restart_at.size(), restarts_in_frame);
     foreach (words_with[n]) $display("tb_can:   words with %0d decisions %0d", n, words_with[n]);
 
     if (content_errors != 0) report($sformatf("%0d frames decoded unlike sent", content_errors));
-    if (start_errors != 0) report($sformatf("%0d starts of frame unlike the builder", start_errors));
+    if (start_errors != 0)
+      report($sformatf("%0d starts of frame unlike the builder", start_errors));
     foreach (dlc_seen[d]) if (dlc_seen[d] == 0) report($sformatf("no clean frame with DLC %0d", d));
     if (standard == 0 || extended == 0 || remote == 0 || builder.stuff_after_id == 0
-        || !ending_seen.exists(END_STUFF) || !ending_seen.exists(END_CRC)
-        || !ending_seen.exists(END_FORM) || !ending_seen.exists(END_ACK)
-        || !builder.gap_count.exists(9) || !builder.gap_count.exists(10)
-        || builder.short_gap_after_error == 0 || !words_with.exists(DECISION_LANES)) begin
+        || !ending_seen.exists(
+            END_STUFF
+        ) || !ending_seen.exists(
+            END_CRC
+        ) || !ending_seen.exists(
+            END_FORM
+        ) || !ending_seen.exists(
+            END_ACK
+        ) || !builder.gap_count.exists(
+            9
+        ) || !builder.gap_count.exists(
+            10
+        ) || builder.short_gap_after_error == 0 || !words_with.exists(
+            DECISION_LANES
+        )) begin
       report("a required case was not reached");
     end
     if (errors != 0) $fatal(1, "tb_can FAIL: %0d mismatches", errors);

@@ -15,44 +15,42 @@ package dec_tb_pkg;
 
   // SETTINGS OF ONE PHASE
   class phase_cfg;
-    rand int unsigned kind;  // 0 UART, 1 SPI, 2 CAN, 3 LIN, 4 I2C
-    rand bit          enhanced;
-    bit               spi;
-    bit               can;
-    bit               lin;
-    bit               i2c;
-    bit               sync;  // decoded by the synchronous decoder
-    rand int unsigned data_bits;
-    rand int unsigned parity;
-    rand bit          stop2;
-    rand int unsigned word_bits;
-    rand bit          msb_first;
-    rand int unsigned period;
-    rand int unsigned frames;
-    longint unsigned  start_word;
+    int unsigned     kind;  // 0 UART, 1 SPI, 2 CAN, 3 LIN, 4 I2C
+    bit              enhanced;
+    bit              spi;
+    bit              can;
+    bit              lin;
+    bit              i2c;
+    bit              sync;  // decoded by the synchronous decoder
+    int unsigned     data_bits;
+    int unsigned     parity;
+    bit              stop2;
+    int unsigned     word_bits;
+    bit              msb_first;
+    int unsigned     period;
+    int unsigned     frames;
+    longint unsigned start_word;
 
-    constraint c_uart {
-      data_bits inside {[5 : 9]};
-      parity inside {[0 : 4]};
-    }
-    constraint c_spi {
-      word_bits dist {
-        [4 : 8] :/ 4,
-        [9 : 31] :/ 4,
-        32 := 2
-      };
-    }
-    constraint c_period {
-      period dist {
-        [ 6 :   9] :/ 4,
-        [10 :  40] :/ 4,
-        [41 : 120] :/ 2
-      };
-    }
-    constraint c_frames {frames inside {[2 : 10]};}
-    constraint c_kind {kind inside {[0 : 4]};}
+    // Draws a phase. Plain draws replace randomize(), whose solver calls set the
+    // pace of this testbench.
+    function void draw();
+      int unsigned pick;
+      kind = $urandom_range(0, 4);
+      enhanced = 1'($urandom());
+      data_bits = $urandom_range(5, 9);
+      parity = $urandom_range(0, 4);
+      stop2 = 1'($urandom());
+      pick = $urandom_range(0, 9);
+      word_bits = pick < 4 ? $urandom_range(4, 8) : pick < 8 ? $urandom_range(9, 31) : 32;
+      msb_first = 1'($urandom());
+      pick = $urandom_range(0, 9);
+      period = pick < 4 ? $urandom_range(6, 9) :
+          pick < 8 ? $urandom_range(10, 40) : $urandom_range(41, 120);
+      frames = $urandom_range(2, 10);
+      derive();
+    endfunction
 
-    function void post_randomize();
+    function void derive();
       spi  = kind == 1;
       can  = kind == 2;
       lin  = kind == 3;
@@ -81,79 +79,53 @@ package dec_tb_pkg;
 
   // ONE UART FRAME
   class uart_frame;
-    rand bit [8:0] data;
-    rand bit       zero_data;
-    rand bit       bad_parity;
-    rand bit [1:0] stop_low;
-    rand bit       stray;
+    bit [8:0] data;
+    bit       zero_data;
+    bit       bad_parity;
+    bit [1:0] stop_low;
+    bit       stray;
 
-    constraint c_errors {
-      zero_data dist {
-        0 := 85,
-        1 := 15
-      };
-      bad_parity dist {
-        0 := 85,
-        1 := 15
-      };
-      stop_low dist {
-        0 := 70,
-        [1 : 3] :/ 30
-      };
-      stray dist {
-        0 := 90,
-        1 := 10
-      };
-    }
+    function void draw();
+      data = 9'($urandom());
+      zero_data = $urandom_range(0, 99) < 15;
+      bad_parity = $urandom_range(0, 99) < 15;
+      stop_low = $urandom_range(0, 99) < 70 ? 2'd0 : 2'($urandom_range(1, 3));
+      stray = $urandom_range(0, 99) < 10;
+      derive();
+    endfunction
 
-    function void post_randomize();
+    function void derive();
       if (zero_data) data = '0;
     endfunction
   endclass
 
   // ONE SPI FRAME
   class spi_frame;
-    rand int unsigned words;
-    rand int unsigned partial;
-    rand bit          rate_error;
-    rand int unsigned error_bit;
-    rand int unsigned after_error;
-    rand bit          second_error;
-    rand bit          bit_at_assert;
-    rand bit          truncate;
-    bit               data          [];
+    int unsigned words;
+    int unsigned partial;
+    bit          rate_error;
+    int unsigned error_bit;
+    int unsigned after_error;
+    bit          second_error;
+    bit          bit_at_assert;
+    bit          truncate;
+    bit          data          [];
 
-    constraint c_size {
-      words dist {
-        0 := 1,
-        [1 : 3] :/ 6,
-        [14 : 20] :/ 1
-      };
-      partial dist {
-        0 := 3,
-        [1 : 31] :/ 2
-      };
-    }
-    constraint c_error {
-      rate_error dist {
-        0 := 80,
-        1 := 20
-      };
-      after_error inside {[0 : 4]};
-      error_bit inside {[0 : 200]};
-    }
-    constraint c_shape {
-      bit_at_assert dist {
-        0 := 70,
-        1 := 30
-      };
-      truncate dist {
-        0 := 95,
-        1 := 5
-      };
-    }
+    function void draw();
+      int unsigned pick;
+      pick = $urandom_range(0, 7);
+      words = pick == 0 ? 0 : pick < 7 ? $urandom_range(1, 3) : $urandom_range(14, 20);
+      partial = $urandom_range(0, 4) < 3 ? 0 : $urandom_range(1, 31);
+      rate_error = $urandom_range(0, 99) < 20;
+      error_bit = $urandom_range(0, 200);
+      after_error = $urandom_range(0, 4);
+      second_error = 1'($urandom());
+      bit_at_assert = $urandom_range(0, 99) < 30;
+      truncate = $urandom_range(0, 99) < 5;
+      derive();
+    endfunction
 
-    function void post_randomize();
+    function void derive();
       data = new[words * 40 + 40];
       foreach (data[i]) data[i] = 1'($urandom_range(0, 1));
     endfunction
@@ -171,45 +143,37 @@ package dec_tb_pkg;
   } can_fault_e;
 
   class can_frame;
-    rand bit                 extended;
-    rand bit          [28:0] id;
-    rand bit                 rtr;
-    rand bit          [ 3:0] dlc;
-    rand bit          [63:0] data;
-    rand can_fault_e         fault;
-    rand int unsigned        fault_index;
-    rand int unsigned        idle_bits;
-    rand bit                 same_bits;
-    rand bit                 overload;
+    bit                 extended;
+    bit          [28:0] id;
+    bit                 rtr;
+    bit          [ 3:0] dlc;
+    bit          [63:0] data;
+    can_fault_e         fault;
+    int unsigned        fault_index;
+    int unsigned        idle_bits;
+    bit                 same_bits;
+    bit                 overload;
 
-    constraint c_fault {
-      fault dist {
-        CAN_OK := 60,
-        CAN_BAD_STUFF := 8,
-        CAN_BAD_CRC := 8,
-        CAN_BAD_CRC_DELIM := 6,
-        CAN_NO_ACK := 6,
-        CAN_BAD_ACK_DELIM := 6,
-        CAN_BAD_EOF := 6
-      };
-      fault_index inside {[0 : 6]};
-      idle_bits inside {[0 : 6]};
-      overload dist {
-        0 := 85,
-        1 := 15
-      };
-      rtr dist {
-        0 := 80,
-        1 := 20
-      };
-      same_bits dist {
-        0 := 70,
-        1 := 30
-      };
-    }
+    function void draw();
+      int unsigned pick;
+      extended = 1'($urandom());
+      id = 29'($urandom());
+      rtr = $urandom_range(0, 99) < 20;
+      dlc = 4'($urandom());
+      data = {$urandom(), $urandom()};
+      pick = $urandom_range(0, 99);
+      fault = pick < 60 ? CAN_OK : pick < 68 ? CAN_BAD_STUFF : pick < 76 ? CAN_BAD_CRC
+            : pick < 82 ? CAN_BAD_CRC_DELIM : pick < 88 ? CAN_NO_ACK
+            : pick < 94 ? CAN_BAD_ACK_DELIM : CAN_BAD_EOF;
+      fault_index = $urandom_range(0, 6);
+      idle_bits = $urandom_range(0, 6);
+      same_bits = $urandom_range(0, 99) < 30;
+      overload = $urandom_range(0, 99) < 15;
+      derive();
+    endfunction
 
     // Long runs of equal bits give many stuff bits, one after the CRC included.
-    function void post_randomize();
+    function void derive();
       if (same_bits) begin
         id   = $urandom_range(0, 1) ? '0 : '1;
         data = $urandom_range(0, 1) ? '0 : '1;
@@ -219,34 +183,25 @@ package dec_tb_pkg;
 
   // ONE LIN FRAME
   class lin_frame;
-    rand bit [ 5:0] id;
-    rand bit [63:0] data;
-    rand bit        bad_sync;
-    rand bit        bad_parity;
-    rand bit        bad_checksum;
-    rand bit [10:0] stop_low;
+    bit [ 5:0] id;
+    bit [63:0] data;
+    bit        bad_sync;
+    bit        bad_parity;
+    bit        bad_checksum;
+    bit [10:0] stop_low;
 
-    constraint c_errors {
-      bad_sync dist {
-        0 := 92,
-        1 := 8
-      };
-      bad_parity dist {
-        0 := 90,
-        1 := 10
-      };
-      bad_checksum dist {
-        0 := 88,
-        1 := 12
-      };
-      stop_low dist {
-        0 := 85,
-        [1 : 2047] :/ 15
-      };
-    }
+    function void draw();
+      id = 6'($urandom());
+      data = {$urandom(), $urandom()};
+      bad_sync = $urandom_range(0, 99) < 8;
+      bad_parity = $urandom_range(0, 99) < 10;
+      bad_checksum = $urandom_range(0, 99) < 12;
+      stop_low = $urandom_range(0, 99) < 85 ? 11'd0 : 11'($urandom_range(1, 2047));
+      derive();
+    endfunction
 
     // Low stop bits after a bad sync byte must stay silent, so they are drawn often.
-    function void post_randomize();
+    function void derive();
       if (bad_sync && $urandom_range(0, 1) == 1) stop_low[0] = 1;
     endfunction
   endclass
@@ -260,37 +215,32 @@ package dec_tb_pkg;
   } i2c_end_e;
 
   class i2c_transfer;
-    rand bit                ten_bit;
-    rand bit          [9:0] address;
-    rand bit                read;
-    rand bit          [8:0] acks;
-    rand int unsigned       bytes;
-    rand i2c_end_e          ending;
-    rand int unsigned       partial_bits;
-    bit               [7:0] data         [];
+    bit                ten_bit;
+    bit          [9:0] address;
+    bit                read;
+    bit          [8:0] acks;
+    int unsigned       bytes;
+    i2c_end_e          ending;
+    int unsigned       partial_bits;
+    bit          [7:0] data         [];
 
-    constraint c_shape {
-      ten_bit dist {
-        0 := 75,
-        1 := 25
-      };
-      bytes dist {
-        0 := 2,
-        [1 : 4] :/ 6,
-        [16 : 18] :/ 1
-      };
-      ending dist {
-        I2C_END_STOP := 55,
-        I2C_END_PARTIAL := 15,
-        I2C_END_RATE := 10,
-        I2C_END_RESTART := 20
-      };
-      partial_bits inside {[1 : 8]};
+    function void draw();
+      int unsigned pick;
+      ten_bit = $urandom_range(0, 99) < 25;
       // 7-bit addresses 1111xxx are reserved
-      !ten_bit -> address[6:3] != 4'b1111;
-    }
+      do address = 10'($urandom()); while (!ten_bit && address[6:3] == 4'b1111);
+      read = 1'($urandom());
+      acks = 9'($urandom());
+      pick = $urandom_range(0, 8);
+      bytes = pick < 2 ? 0 : pick < 8 ? $urandom_range(1, 4) : $urandom_range(16, 18);
+      pick = $urandom_range(0, 99);
+      ending = pick < 55 ? I2C_END_STOP : pick < 70 ? I2C_END_PARTIAL
+             : pick < 80 ? I2C_END_RATE : I2C_END_RESTART;
+      partial_bits = $urandom_range(1, 8);
+      derive();
+    endfunction
 
-    function void post_randomize();
+    function void derive();
       data = new[bytes];
       foreach (data[i]) data[i] = 8'($urandom_range(0, 255));
     endfunction
@@ -302,9 +252,9 @@ package dec_tb_pkg;
   // frame start (start bit or CS assert) is expected to produce nothing.
   class dec_gen;
     int unsigned     spc;
-    dec_event        events                                         [$];
-    phase_cfg        phases                                         [$];
-    longint unsigned restart_words                                  [$];
+    dec_event        events                                                                     [$];
+    phase_cfg        phases                                                                     [$];
+    longint unsigned restart_words                                                              [$];
     bit              reset_at[longint unsigned];
     bit              cut_at[longint unsigned];
     int unsigned     markers_in_word[longint unsigned];
@@ -313,8 +263,9 @@ package dec_tb_pkg;
     bit              any_decision;
     int unsigned     frame_count;
     int unsigned     can_recessive;  // recessive decisions since the last dominant one or error
-    bit              can_short;      // the last frame ended without error
+    bit              can_short;  // the last frame ended without error
     bit              i2c_partial;  // last transfer left a byte open
+    bit              i2c_tight;  // the next START follows at once
     bit              any_start;
     longint unsigned last_start_word;
 
@@ -323,6 +274,7 @@ package dec_tb_pkg;
       cursor = 0;
       any_decision = 0;
       any_start = 0;
+      i2c_tight = 0;
       frame_count = 0;
     endfunction
 
@@ -418,7 +370,7 @@ package dec_tb_pkg;
       int stops;
 
       frame = new;
-      if (!frame.randomize()) $fatal(1, "uart frame randomize failed");
+      frame.draw();
       frame_count++;
       none = '0;
       start = '0;
@@ -543,7 +495,7 @@ package dec_tb_pkg;
       int unsigned sent;
 
       frame = new;
-      if (!frame.randomize()) $fatal(1, "spi frame randomize failed");
+      frame.draw();
       frame_count++;
       none = '0;
       start = '0;
@@ -676,7 +628,7 @@ package dec_tb_pkg;
       int                crc_start;
 
       frame = new;
-      if (!frame.randomize()) $fatal(1, "can frame randomize failed");
+      frame.draw();
       frame_count++;
       none = '0;
       start = '0;
@@ -893,7 +845,7 @@ package dec_tb_pkg;
       int                    length;
 
       frame = new;
-      if (!frame.randomize()) $fatal(1, "lin frame randomize failed");
+      frame.draw();
       frame_count++;
       none = '0;
       start = '0;
@@ -976,7 +928,7 @@ package dec_tb_pkg;
       longint unsigned       first;
 
       transfer = new;
-      if (!transfer.randomize()) $fatal(1, "i2c transfer randomize failed");
+      transfer.draw();
       frame_count++;
 
       // START or repeated START
@@ -984,14 +936,18 @@ package dec_tb_pkg;
       marker.valid = 1;
       marker.frame_start = 1;
       marker.field = repeated ? I2C_RESTART : I2C_START;
+      // A repeated START right after an empty START can share its word.
       first = add_marker(
-          cursor + $urandom_range(
+          cursor + (i2c_tight ? $urandom_range(
+              2, 6
+          ) : $urandom_range(
               1, 2 * cfg.period
-          ),
+          )),
           repeated ? MARK_RESTART : MARK_START,
           marker,
           1
       );
+      i2c_tight = transfer.ending == I2C_END_RESTART && $urandom_range(0, 3) == 0;
 
       // address
       if (transfer.ten_bit) first_byte = {5'b11110, transfer.address[9:8], transfer.read};
@@ -999,6 +955,7 @@ package dec_tb_pkg;
       // A repeated START may cut the address short.
       address_bits = transfer.ending == I2C_END_RESTART && transfer.partial_bits <= 6 ?
           int'(transfer.partial_bits) : 7;
+      if (i2c_tight) address_bits = 0;
       for (int k = 0; k < address_bits; k++) begin
         if (transfer.ten_bit && k >= 5)
           lane = i2c_lane(I2C_ADDR, first_byte[7-k], 14 - k, 9, 0, 0, 0);
@@ -1009,7 +966,7 @@ package dec_tb_pkg;
         i2c_bit(first_byte[7-k], lane, cfg);
       end
       if (address_bits < 7) begin
-        i2c_partial = 1;
+        i2c_partial = address_bits > 0;
         maybe_cut(first);
         return 1;
       end
@@ -1074,7 +1031,7 @@ package dec_tb_pkg;
       for (int p = 0; p < int'(num_phases); p++) begin
         phase_cfg cfg;
         cfg = new;
-        if (!cfg.randomize()) $fatal(1, "phase randomize failed");
+        cfg.draw();
         cfg.start_word = word_of(cursor) + $urandom_range(2, 5);
         cursor = cfg.start_word * spc + $urandom_range(0, spc - 1);
         phases.push_back(cfg);

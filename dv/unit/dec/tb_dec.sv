@@ -84,6 +84,12 @@ module tb_dec
       .marker_o(sync_marker_q)
   );
 
+  // I2C BIT RECOVERY
+  tb_bitrec_i2c #(
+      .SPC           (SPC),
+      .DECISION_LANES(DECISION_LANES)
+  ) i2c_bench ();
+
   // EXPECTED WORD
   typedef struct {
     bit                            sync;
@@ -92,15 +98,16 @@ module tb_dec
     fe_marker_t [NumMarkers-1:0]   marker;
   } expect_t;
 
-  expect_t                  expected;
-  int unsigned              errors;
-  int unsigned              checked_words;
-  int unsigned              checked_lanes;
-  int unsigned              checked_markers;
-  int unsigned              resets;
-  int unsigned              commits;
-  logic        [EpochW-1:0] epoch;
-  int unsigned              seen_id         [field_id_e];  // expected events per id
+  expect_t expected;
+  int unsigned errors;
+  int unsigned checked_words;
+  int unsigned checked_lanes;
+  int unsigned checked_markers;
+  int unsigned two_start_words;  // words with two expected frame starts
+  int unsigned resets;
+  int unsigned commits;
+  logic [EpochW-1:0] epoch;
+  int unsigned seen_id[field_id_e];  // expected events per id
 
   function automatic void report(string what);
     errors++;
@@ -193,6 +200,7 @@ module tb_dec
         report($sformatf("unselected decoder lane %0d %s", i, lane_text(other_lane[i])));
       end
     end
+    if (expected.marker[0].frame_start && expected.marker[1].frame_start) two_start_words++;
     for (int m = 0; m < int'(NumMarkers); m++) begin
       if (expected.marker[m].valid) checked_markers++;
       if (expected.marker[m].valid && expected.marker[m].field != FIELD_NONE) begin
@@ -298,6 +306,7 @@ module tb_dec
     checked_words = 0;
     checked_lanes = 0;
     checked_markers = 0;
+    two_start_words = 0;
     resets = 0;
     commits = 0;
     epoch = '0;
@@ -407,7 +416,10 @@ module tb_dec
 
     $display("tb_dec: %0d words, %0d lanes and %0d markers expected, %0d commits, %0d resets",
              checked_words, checked_lanes, checked_markers, commits, resets);
+    $display("tb_dec: %0d words with two frame starts", two_start_words);
     foreach (seen_id[id]) $display("tb_dec:   %-16s %0d", id.name(), seen_id[id]);
+    wait (i2c_bench.done);
+    if (i2c_bench.errors != 0) report("I2C bit recovery testbench failed");
     if (errors != 0) begin
       $display("tb_dec FAIL: %0d mismatches", errors);
       $fatal(1, "tb_dec failed");
