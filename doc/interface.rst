@@ -348,8 +348,8 @@ CAN fields
     11 consecutive recessive decisions come before it. The last frame having
     ended without error (its seventh EOF bit decided) lowers this to 9, and the
     count then includes the ACK delimiter and EOF bits. After a restart and
-    after an error the count starts from 0 with the next decision. The start of frame gives a frame
-    start marker and a ``CAN_SOF`` bit (value 0).
+    after an error the count starts from 0 with the next decision. The start
+    of frame gives a frame start marker and a ``CAN_SOF`` bit (value 0).
   - Destuffing. From the start of frame to the last CRC bit, after five
     consecutive decisions of equal value (stuff bits included) the next
     decision is a stuff bit. It carries no field bit and does not enter the
