@@ -70,6 +70,7 @@ package can_tb_pkg;
     int stuff_after_id;
     int stuff_after_crc;
     int short_gap_after_error;
+    int overloads;  // taken frames with a dominant seventh EOF bit
     int gap_count[int];
 
     function new();
@@ -77,6 +78,7 @@ package can_tb_pkg;
       stuff_after_id = 0;
       stuff_after_crc = 0;
       short_gap_after_error = 0;
+      overloads = 0;
     endfunction
 
     function void put(bit value, int count = 1);
@@ -252,6 +254,7 @@ package can_tb_pkg;
       end
 
       if (expected) last_clean = frame.ending == END_CLEAN;
+      if (expected && fault == FAULT_OVERLOAD) overloads++;
       sent.push_back(frame);
       sent_expected.push_back(expected);
     endfunction

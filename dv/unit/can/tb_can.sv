@@ -93,6 +93,7 @@ module tb_can
     int unsigned ending_seen[end_e];
     int unsigned standard, extended, remote, content_errors, start_errors;
     longint restart_at[$];
+    bit reached;
 
     if (!$value$plusargs("frames=%d", num_frames)) num_frames = 600;
     builder  = new;
@@ -277,6 +278,7 @@ module tb_can
              builder.gap_count.exists(9) ? builder.gap_count[9] : 0, builder.gap_count.exists(10
              ) ? builder.gap_count[10] : 0, builder.gap_count.exists(11
              ) ? builder.gap_count[11] : 0);
+    $display("tb_can:   dominant seventh EOF bits %0d", builder.overloads);
     $display("tb_can:   short gaps after an error %0d, restarts %0d, inside a frame %0d",
              builder.short_gap_after_error, restart_at.size(), restarts_in_frame);
     foreach (words_with[n]) $display("tb_can:   words with %0d decisions %0d", n, words_with[n]);
@@ -285,24 +287,13 @@ module tb_can
     if (start_errors != 0)
       report($sformatf("%0d starts of frame unlike the builder", start_errors));
     foreach (dlc_seen[d]) if (dlc_seen[d] == 0) report($sformatf("no clean frame with DLC %0d", d));
-    if (standard == 0 || extended == 0 || remote == 0 || builder.stuff_after_id == 0
-        || !ending_seen.exists(
-            END_STUFF
-        ) || !ending_seen.exists(
-            END_CRC
-        ) || !ending_seen.exists(
-            END_FORM
-        ) || !ending_seen.exists(
-            END_ACK
-        ) || !builder.gap_count.exists(
-            9
-        ) || !builder.gap_count.exists(
-            10
-        ) || builder.short_gap_after_error == 0 || !words_with.exists(
-            DECISION_LANES
-        )) begin
-      report("a required case was not reached");
-    end
+    reached = standard > 0 && extended > 0 && remote > 0 && builder.stuff_after_id > 0;
+    reached &= ending_seen.exists(END_STUFF) && ending_seen.exists(END_CRC);
+    reached &= ending_seen.exists(END_FORM) && ending_seen.exists(END_ACK);
+    reached &= builder.gap_count.exists(9) && builder.gap_count.exists(10);
+    reached &= builder.gap_count.exists(11) && builder.overloads > 0;
+    reached &= builder.short_gap_after_error > 0 && words_with.exists(DECISION_LANES);
+    if (!reached) report("a required case was not reached");
     if (errors != 0) $fatal(1, "tb_can FAIL: %0d mismatches", errors);
     $display("tb_can PASS");
     $finish;
