@@ -207,6 +207,20 @@ class lvt_model;
     return StateW'(sequencer.state);
   endfunction
 
+  // STATUS[11:8], bit s set when slot s is in RUN under the active set
+  function bit [MaxSlots-1:0] slot_run();
+    bit [MaxSlots-1:0] run;
+    run = '0;
+    for (int s = 0; s < build.num_slots; s++) begin
+      if (cfg.proto[s] == PROTO_OFF) continue;
+      for (int k = 0; k < build.num_conditions; k++) begin
+        if (cfg.cond_enable[k] && cfg.cond_slot_mask[k][s] && cfg.cond_cmp_mask[k][s] != 0)
+          run[s] = 1;
+      end
+    end
+    return run;
+  endfunction
+
   function bit overrun_seen();
     return sequencer.overrun;
   endfunction

@@ -8,6 +8,10 @@ class lvt_model_bitrec;
   bit has_last;
   longint last_decision;
 
+  // restart
+  bit restarting;  // the next word is the restart word
+  longint restart_base;
+
   // async bit timing, times in 1/256 sample
   bit hunting;
   longint hunt_after;  // hunting takes falling edges after this sample
@@ -19,6 +23,21 @@ class lvt_model_bitrec;
   longint next_start;  // B_(i+1)
   longint next_decision;  // d_(i+1)
   bit resynced;
+  bit first_after_sync;
+
+  // UART idle wait after a restart
+  bit idle_wait;
+  longint idle_from;  // first sample of the current high run, -1 when low
+
+  // LIN break
+  longint low_from;  // falling edge of the current low period, -1 when none
+
+  // CAN hard sync
+  int unsigned recessive_run;
+
+  // I2C
+  bit captured;
+  bit capture_valid;
 
   function new(int unsigned slot, lvt_build_t build);
     this.slot = slot;
@@ -35,10 +54,17 @@ class lvt_model_bitrec;
   function void restart();
     has_last = 0;
     last_decision = 0;
+    restarting = 1;
     hunting = 1;
     hunt_after = -1;
     bit_index = 0;
     resynced = 0;
+    first_after_sync = 0;
+    idle_wait = 1;
+    idle_from = -1;
+    low_from = -1;
+    recessive_run = 0;
+    capture_valid = 0;
   endfunction
 
   static function longint floor_fixed(longint value);
@@ -50,6 +76,25 @@ class lvt_model_bitrec;
     return sample;
   endfunction
 
+  function void emit(ref lvt_model_decision_t decisions[$], input longint sample, input bit value,
+                     input bit sof);
+    lvt_model_decision_t decision;
+    decision.sample = sample;
+    decision.value = value;
+    decision.sof = sof;
+    decisions.push_back(decision);
+    has_last = 1;
+    last_decision = sample;
+  endfunction
+
+  static function void add_marker(ref lvt_model_marker_t markers[$], input longint sample,
+                                  input marker_kind_e kind);
+    lvt_model_marker_t marker;
+    marker.sample = sample;
+    marker.kind = kind;
+    markers.push_back(marker);
+  endfunction
+
   // WORD
   // level[line][pos] and previous[line] are the slot's line levels.
   function void run_word(input longint base, input bit level[NumLines][MaxSpc],
@@ -59,10 +104,15 @@ class lvt_model_bitrec;
 
     decisions.delete();
     markers.delete();
+    if (restarting) begin
+      restarting = 0;
+      restart_base = base;
+      idle_from = base;
+    end
     case (cfg.proto[slot])
-      PROTO_UART: run_uart(base, level, previous, decisions);
+      PROTO_UART, PROTO_LIN, PROTO_CAN: run_async(base, level, previous, decisions, word_markers);
       PROTO_SPI: run_spi(base, level, previous, decisions, word_markers);
-      // LIN, CAN and I2C are not modelled yet and decide nothing
+      PROTO_I2C: run_i2c(base, level, previous, decisions, word_markers);
       default: ;
     endcase
 
@@ -72,7 +122,7 @@ class lvt_model_bitrec;
     end
   endfunction
 
-  // UART
+  // ASYNC BIT TIMING
   function void schedule_next();
     nominal_start = bit_start + cfg.period_fixed[slot];
     window_end = floor_fixed(nominal_start + cfg.sample_point_fixed[slot]);
@@ -81,44 +131,100 @@ class lvt_model_bitrec;
     resynced = 0;
   endfunction
 
-  function void run_uart(input longint base, input bit level[NumLines][MaxSpc],
-                         input bit previous[NumLines], ref lvt_model_decision_t decisions[$]);
-    bit now;
-    bit prior;
-    longint sample;
+  function void hard_sync(longint sample);
+    hunting = 0;
+    bit_index = 0;
+    first_after_sync = 1;
+    next_start = sample << FracW;
+    next_decision = apply_floor(floor_fixed(next_start + cfg.sample_point_fixed[slot]));
+    resynced = 1;
+  endfunction
+
+  function void soft_resync(longint sample);
     longint phase;
     longint jump;
-    lvt_model_decision_t decision;
+    phase = (sample << FracW) - nominal_start;
+    jump  = cfg.sjw[slot] << FracW;
+    if (phase <= jump && phase >= -jump) next_start = sample << FracW;
+    else if (phase > 0) next_start = nominal_start + jump;
+    else next_start = nominal_start - jump;
+    next_decision = apply_floor(floor_fixed(next_start + cfg.sample_point_fixed[slot]));
+    resynced = 1;
+  endfunction
 
+  function int unsigned uart_frame_bits();
+    if (cfg.proto[slot] == PROTO_LIN) return 10;
+    return 1 + cfg.uart_data_bits[slot] + (cfg.uart_parity[slot] != PARITY_NONE) +
+        (cfg.uart_stop2[slot] ? 2 : 1);
+  endfunction
+
+  function void run_async(input longint base, input bit level[NumLines][MaxSpc],
+                          input bit previous[NumLines], ref lvt_model_decision_t decisions[$],
+                          ref lvt_model_marker_t markers[$]);
+    bit now;
+    bit prior;
+    bit falling;
+    bit rising;
+    bit is_can;
+    bit is_lin;
+    bit start_ok;
+    longint sample;
+
+    is_can = (cfg.proto[slot] == PROTO_CAN);
+    is_lin = (cfg.proto[slot] == PROTO_LIN);
+    frame_bits = uart_frame_bits();
     for (int p = 0; p < spc; p++) begin
       sample = base + p;
       now = level[LineData][p];
       prior = (p == 0) ? previous[LineData] : level[LineData][p-1];
+      falling = prior && !now;
+      rising = !prior && now;
 
-      // hard sync from hunting
-      if (hunting) begin
-        if (prior && !now && sample > hunt_after) begin
-          hunting = 0;
-          bit_index = 0;
-          frame_bits = 1 + cfg.uart_data_bits[slot] + (cfg.uart_parity[slot] != PARITY_NONE) +
-              (cfg.uart_stop2[slot] ? 2 : 1);
-          next_start = sample << FracW;
-          next_decision = apply_floor(floor_fixed(next_start + cfg.sample_point_fixed[slot]));
-          resynced = 1;
+      // LIN break, a low period of at least 13 bits
+      if (is_lin) begin
+        if (falling) low_from = sample;
+        if (rising && low_from >= 0) begin
+          if ((sample - low_from) * 256 >= 13 * cfg.period_fixed[slot])
+            add_marker(markers, sample, MARK_BREAK_END);
+          low_from = -1;
+        end
+      end
+
+      // CAN sync: first falling edge after a restart, later after nine recessive decisions
+      if (is_can) begin
+        if (falling && (hunting || recessive_run >= 9)) begin
+          hard_sync(sample);
+        end else if (!hunting && !resynced && falling && sample <= window_end) begin
+          soft_resync(sample);
+        end
+        if (!hunting && sample == next_decision) begin
+          emit(decisions, sample, now, first_after_sync);
+          first_after_sync = 0;
+          recessive_run = now ? recessive_run + 1 : 0;
+          bit_start = next_start;
+          schedule_next();
         end
         continue;
       end
 
-      // soft resync, first edge of the window only
-      if (!resynced && now != prior && sample <= window_end) begin
-        phase = (sample << FracW) - nominal_start;
-        jump  = cfg.sjw[slot] << FracW;
-        if (phase <= jump && phase >= -jump) next_start = sample << FracW;
-        else if (phase > 0) next_start = nominal_start + jump;
-        else next_start = nominal_start - jump;
-        next_decision = apply_floor(floor_fixed(next_start + cfg.sample_point_fixed[slot]));
-        resynced = 1;
+      // UART idle wait: a high run from the restart word or the last rising edge
+      if (rising) idle_from = sample;
+
+      // hard sync from hunting
+      if (hunting) begin
+        start_ok = falling && sample > hunt_after;
+        if (start_ok && idle_wait && !is_lin) begin
+          start_ok = idle_from >= 0 &&
+              sample - idle_from >= floor_fixed(frame_bits * cfg.period_fixed[slot]);
+        end
+        if (!now) idle_from = -1;
+        if (start_ok) hard_sync(sample);
+        continue;
       end
+      if (!now) idle_from = -1;
+
+      // soft resync, first edge of the window only
+      if (!resynced && now != prior && sample <= window_end) soft_resync(sample);
 
       // A start bit decided high is a false start. It emits nothing and
       // leaves the floor history alone, so the next start decision is only
@@ -131,12 +237,8 @@ class lvt_model_bitrec;
 
       // decision
       if (sample == next_decision) begin
-        decision.sample = sample;
-        decision.value = now;
-        decision.sof = (bit_index == 0);
-        decisions.push_back(decision);
-        has_last = 1;
-        last_decision = sample;
+        emit(decisions, sample, now, bit_index == 0);
+        if (bit_index == 0) idle_wait = 0;
         bit_start = next_start;
         bit_index++;
 
@@ -163,8 +265,6 @@ class lvt_model_bitrec;
     bit active_edge;
     bit cs_high;
     longint sample;
-    lvt_model_decision_t decision;
-    lvt_model_marker_t marker;
 
     rising_active = (cfg.spi_cpol[slot] == cfg.spi_cpha[slot]);
     cs_high = cfg.spi_cs_high[slot];
@@ -177,31 +277,63 @@ class lvt_model_bitrec;
       clock_before = (p == 0) ? previous[LineClock] : level[LineClock][p-1];
 
       // select markers
-      marker.sample = sample;
-      if (select_now && !select_before) begin
-        marker.kind = MARK_CS_ASSERT;
-        markers.push_back(marker);
-      end
-      if (!select_now && select_before) begin
-        marker.kind = MARK_CS_RELEASE;
-        markers.push_back(marker);
-      end
+      if (select_now && !select_before) add_marker(markers, sample, MARK_CS_ASSERT);
+      if (!select_now && select_before) add_marker(markers, sample, MARK_CS_RELEASE);
 
       // active clock edge
       active_edge = rising_active ? (clock_now && !clock_before) : (!clock_now && clock_before);
       if (!active_edge || !select_now) continue;
       // a dropped edge is not a decision and does not restart the floor
       if (has_last && sample < last_decision + DecisionFloor) begin
-        marker.kind = MARK_RATE_ERR;
-        markers.push_back(marker);
+        add_marker(markers, sample, MARK_RATE_ERR);
         continue;
       end
-      decision.sample = sample;
-      decision.value = level[LineData][p];
-      decision.sof = 0;
-      decisions.push_back(decision);
-      has_last = 1;
-      last_decision = sample;
+      emit(decisions, sample, level[LineData][p], 0);
+    end
+  endfunction
+
+  // I2C
+  // The marker kind is always MARK_START. Whether a START is repeated
+  // depends on the transfer state, which the decoder keeps.
+  function void run_i2c(input longint base, input bit level[NumLines][MaxSpc],
+                        input bit previous[NumLines], ref lvt_model_decision_t decisions[$],
+                        ref lvt_model_marker_t markers[$]);
+    bit scl;
+    bit scl_before;
+    bit sda;
+    bit sda_before;
+    longint sample;
+
+    for (int p = 0; p < spc; p++) begin
+      sample = base + p;
+      scl = level[LineClock][p];
+      sda = level[LineData][p];
+      scl_before = (p == 0) ? previous[LineClock] : level[LineClock][p-1];
+      sda_before = (p == 0) ? previous[LineData] : level[LineData][p-1];
+
+      // START and STOP drop a captured bit
+      if (scl && sda_before && !sda) begin
+        add_marker(markers, sample, MARK_START);
+        capture_valid = 0;
+      end
+      if (scl && !sda_before && sda) begin
+        add_marker(markers, sample, MARK_STOP);
+        capture_valid = 0;
+      end
+
+      // capture on SCL rising, decide on SCL falling
+      if (scl && !scl_before) begin
+        captured = sda;
+        capture_valid = 1;
+      end
+      if (!scl && scl_before && capture_valid) begin
+        capture_valid = 0;
+        if (has_last && sample < last_decision + DecisionFloor) begin
+          add_marker(markers, sample, MARK_RATE_ERR);
+          continue;
+        end
+        emit(decisions, sample, captured, 0);
+      end
     end
   endfunction
 

@@ -33,6 +33,7 @@ class lvt_model_cfg;
   bit spi_cpol[MaxSlots];
   bit spi_cpha[MaxSlots];
   bit spi_cs_high[MaxSlots];
+  bit lin_enhanced[MaxSlots];
 
   // COMPARATORS
   bit cmp_enable[MaxSlots][NumComparators];
@@ -42,6 +43,7 @@ class lvt_model_cfg;
   int unsigned cmp_occurrence[MaxSlots][NumComparators];
   bit [31:0] cmp_a[MaxSlots][NumComparators];
   bit [31:0] cmp_b[MaxSlots][NumComparators];
+  bit cmp_format[MaxSlots][NumComparators];  // CAN extended id, I2C 10-bit address
 
   // CONDITIONS
   bit cond_enable[MaxConditions];
@@ -212,6 +214,9 @@ class lvt_model_cfg;
       spi_cpha[s] = value[10];
       spi_cs_high[s] = value[11];
       if (spi_word_bits[s] < 4 || spi_word_bits[s] > 32) fail(base + 'h1C);
+
+      value = read(regs, base + 'h20);
+      lin_enhanced[s] = value[0];
     end
 
     // comparators
@@ -226,6 +231,7 @@ class lvt_model_cfg;
         cmp_field[s][c] = value[13:8];
         cmp_occ_any[s][c] = value[16];
         cmp_occurrence[s][c] = value[23:20];
+        cmp_format[s][c] = value[24];
         if (!defined_field(cmp_field[s][c])) fail(base);
         cmp_a[s][c] = read(regs, base + 'h04);
         cmp_b[s][c] = read(regs, base + 'h08);

@@ -10,6 +10,11 @@ class lvt_model_comparator;
   bit [31:0] value;
   bit msb_first;
 
+  // format gate of CAN_ID and I2C_ADDR
+  bit gate_open;
+  bit pending;  // matched before the format was known
+  bit [6:0] address_bits;  // I2C address byte bits as they arrive
+
   function new(int unsigned slot, int unsigned index);
     this.slot  = slot;
     this.index = index;
@@ -23,6 +28,7 @@ class lvt_model_comparator;
   function void restart();
     level = 0;
     tracking = 0;
+    pending = 0;
   endfunction
 
   function bit selects(field_id_e field, int unsigned occurrence);
@@ -35,11 +41,29 @@ class lvt_model_comparator;
   function void end_frame();
     level = 0;
     tracking = 0;
+    pending = 0;
   endfunction
 
   // clear at the first bit of a selected instance
   function void clear_on_first(field_id_e field, int unsigned occurrence, bit first);
     if (first && selects(field, occurrence)) level = 0;
+  endfunction
+
+  // CAN_IDE lane of the frame. A CAN_ID comparator decides no earlier than
+  // this lane, and only when the frame has its format. Returns 1 on a match.
+  function bit take_ide(bit ide);
+    if (!tracking || int'(cfg.cmp_field[slot][index]) != CAN_ID || gate_open) return 0;
+    if (ide != cfg.cmp_format[slot][index]) begin
+      tracking = 0;
+      pending  = 0;
+      return 0;
+    end
+    gate_open = 1;
+    if (!pending) return 0;
+    tracking = 0;
+    pending = 0;
+    level = 1;
+    return 1;
   endfunction
 
   // BIT-SERIAL DECISION
@@ -53,15 +77,64 @@ class lvt_model_comparator;
     bit [31:0] high;
     bit decided;
     bit match;
+    bit format;
+    int unsigned value_width_m1;
 
     if (!selects(field, occurrence)) return 0;
+    format = cfg.cmp_format[slot][index];
     if (first) begin
       tracking = 1;
+      pending = 0;
+      gate_open = 1;
+      value_width_m1 = width_m1;
+      if (field == CAN_ID) begin
+        gate_open = 0;
+        value_width_m1 = format ? 28 : 10;
+      end else if (field == I2C_ADDR) begin
+        gate_open = format;
+        value_width_m1 = format ? 9 : 6;
+      end
       value = '0;
-      known = (width_m1 >= 31) ? '0 : ~((32'd1 << (width_m1 + 1)) - 1);
+      known = (value_width_m1 >= 31) ? '0 : ~((32'd1 << (value_width_m1 + 1)) - 1);
       msb_first = bit_msb_first;
     end
     if (!tracking) return 0;
+
+    // format views of the identifier and the address
+    if (field == CAN_ID && !format) begin
+      if (weight < 18) return 0;
+      weight -= 18;
+    end
+    if (field == I2C_ADDR) begin
+      if (width_m1 == 6 && weight >= 2) address_bits[weight] = bit_value;
+      if (format) begin
+        // a 7-bit address has no lanes of width 10
+        if (width_m1 != 9) begin
+          if (weight < 2) begin
+            tracking = 0;
+            pending  = 0;
+          end
+          return 0;
+        end
+      end else begin
+        if (width_m1 != 6) return 0;
+        if (weight == 2) begin
+          if (address_bits[6:2] == 5'b11110) begin
+            tracking = 0;
+            pending  = 0;
+            return 0;
+          end
+          gate_open = 1;
+          if (pending) begin
+            tracking = 0;
+            pending = 0;
+            level = 1;
+            return 1;
+          end
+        end
+      end
+    end
+    if (pending) return 0;
 
     known[weight] = 1;
     value[weight] = bit_value;
@@ -106,6 +179,13 @@ class lvt_model_comparator;
       $error("lvt_model: comparator %0d.%0d left undecided at the last bit", slot, index);
     end
     if (!decided) return 0;
+
+    // A match before the format is known waits for it. A mismatch emits
+    // nothing whatever the format.
+    if (!gate_open && match) begin
+      pending = 1;
+      return 0;
+    end
     tracking = 0;
     if (match) level = 1;
     return match;

@@ -8,6 +8,9 @@ class lvt_model_slot;
   lvt_model_bitrec bitrec;
   lvt_model_uart uart;
   lvt_model_spi spi;
+  lvt_model_i2c i2c;
+  lvt_model_lin lin;
+  lvt_model_can can;
   lvt_model_comparator comparators[NumComparators];
 
   // field events of the current word, in position order
@@ -22,8 +25,7 @@ class lvt_model_slot;
   // field log, off unless a test asks for it
   bit log_enable;
   lvt_model_field_t field_log[$];
-  bit log_open;
-  lvt_model_field_t log_entry;
+  lvt_model_field_t log_open[int unsigned];  // open instances by field id
 
   function new(int unsigned slot, lvt_build_t build);
     this.slot = slot;
@@ -32,9 +34,11 @@ class lvt_model_slot;
     bitrec = new(slot, build);
     uart = new(slot);
     spi = new(slot);
+    i2c = new(slot);
+    lin = new(slot);
+    can = new(slot);
     foreach (comparators[c]) comparators[c] = new(slot, c);
     log_enable = 0;
-    log_open   = 0;
   endfunction
 
   function void configure(lvt_model_cfg cfg);
@@ -42,6 +46,9 @@ class lvt_model_slot;
     bitrec.configure(cfg);
     uart.configure(cfg);
     spi.configure(cfg);
+    i2c.configure(cfg);
+    lin.configure(cfg);
+    can.configure(cfg);
     foreach (comparators[c]) comparators[c].configure(cfg);
   endfunction
 
@@ -49,8 +56,11 @@ class lvt_model_slot;
     bitrec.restart();
     uart.restart();
     spi.restart();
+    i2c.restart();
+    lin.restart();
+    can.restart();
     foreach (comparators[c]) comparators[c].restart();
-    log_open = 0;
+    log_open.delete();
   endfunction
 
   // LINES, BIT RECOVERY AND DECODER
@@ -91,13 +101,22 @@ class lvt_model_slot;
     for (int p = 0; p < spc; p++) begin
       pos = p;
       foreach (bit_markers[i]) begin
-        if (bit_markers[i].sample == base + p) spi.mark(bit_markers[i], pos, markers);
+        if (bit_markers[i].sample != base + p) continue;
+        case (proto)
+          PROTO_SPI: spi.mark(bit_markers[i], pos, markers);
+          PROTO_I2C: i2c.mark(bit_markers[i], pos, markers);
+          PROTO_LIN: lin.mark(bit_markers[i], pos, markers);
+          default: ;
+        endcase
       end
       foreach (decisions[i]) begin
         if (decisions[i].sample != base + p) continue;
         case (proto)
           PROTO_UART: uart.decode(decisions[i], pos, lanes, markers);
           PROTO_SPI: spi.decode(decisions[i], pos, lanes);
+          PROTO_I2C: i2c.decode(decisions[i], pos, lanes);
+          PROTO_LIN: lin.decode(decisions[i], pos, lanes);
+          PROTO_CAN: can.decode(decisions[i], pos, lanes, markers);
           default: ;
         endcase
       end
@@ -119,40 +138,62 @@ class lvt_model_slot;
     field_log.push_back(entry);
   endfunction
 
+  function void log_close(int unsigned field);
+    field_log.push_back(log_open[field]);
+    log_open.delete(field);
+  endfunction
+
   // Walks the word in the order the comparators see it: markers before
   // lanes at one position. An instance cut by a frame start or an abort is
-  // never logged.
+  // never logged. A standard CAN identifier closes at its IDE lane (value
+  // bits 10 to 0) and a 10-bit I2C read address at its R/W lane (A9 and A8
+  // only), because neither has a last lane.
   function void log_word(longint base);
+    fe_lane_t lane;
+    lvt_model_field_t entry;
+
     for (int p = 0; p < spc; p++) begin
       foreach (markers[i]) begin
         if (markers[i].pos != p) continue;
-        if (markers[i].frame_start || markers[i].abort) log_open = 0;
+        if (markers[i].frame_start || markers[i].abort) log_open.delete();
         if (markers[i].field != FIELD_NONE) log_event(markers[i].field, base + p);
       end
 
       foreach (lanes[i]) begin
-        if (lanes[i].pos != p) continue;
-        if (lanes[i].valid) begin
-          if (lanes[i].first) begin
-            log_open = 1;
-            log_entry.slot = slot;
-            log_entry.field = lanes[i].field;
-            log_entry.occurrence = lanes[i].occurrence;
-            log_entry.value = 0;
-            log_entry.width = int'(lanes[i].width_m1) + 1;
-            log_entry.error = 0;
-            log_entry.first_sample = base + p;
+        lane = lanes[i];
+        if (lane.pos != p) continue;
+        if (lane.valid && lane.field == CAN_IDE && !lane.value && log_open.exists(CAN_ID)) begin
+          log_open[CAN_ID].value = log_open[CAN_ID].value >> 18;
+          log_open[CAN_ID].width = 11;
+          log_close(CAN_ID);
+        end
+        if (lane.valid && lane.field == I2C_RW && lane.value && log_open.exists(I2C_ADDR) &&
+            log_open[I2C_ADDR].width == 10)
+          log_close(I2C_ADDR);
+        if (lane.valid) begin
+          if (lane.first) begin
+            entry.slot = slot;
+            entry.field = lane.field;
+            entry.occurrence = lane.occurrence;
+            entry.value = 0;
+            entry.width = int'(lane.width_m1) + 1;
+            entry.error = 0;
+            entry.first_sample = base + p;
+            entry.last_sample = base + p;
+            log_open[lane.field] = entry;
           end
-          if (log_open) begin
-            log_entry.value[lanes[i].weight] = lanes[i].value;
-            if (lanes[i].last) begin
-              log_entry.last_sample = base + p;
-              field_log.push_back(log_entry);
-              log_open = 0;
+          if (log_open.exists(lane.field)) begin
+            // the prefix of a 10-bit address is not part of its value
+            if (int'(lane.width_m1) + 1 != log_open[lane.field].width) begin
+              log_open[lane.field].value = 0;
+              log_open[lane.field].width = int'(lane.width_m1) + 1;
             end
+            log_open[lane.field].value[lane.weight] = lane.value;
+            log_open[lane.field].last_sample = base + p;
+            if (lane.last) log_close(lane.field);
           end
         end
-        if (lanes[i].err_valid) log_event(lanes[i].err_field, base + p);
+        if (lane.err_valid) log_event(lane.err_field, base + p);
       end
     end
   endfunction
@@ -203,6 +244,8 @@ class lvt_model_slot;
             ))
           fired[c] = 1;
         if (lanes[i].err_valid && comparators[c].take_bit(lanes[i].err_field, 0, 1, 0, 0, 1, 1, 1))
+          fired[c] = 1;
+        if (lanes[i].valid && lanes[i].field == CAN_IDE && comparators[c].take_ide(lanes[i].value))
           fired[c] = 1;
       end
     end
