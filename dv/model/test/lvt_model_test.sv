@@ -173,9 +173,10 @@ module lvt_model_test;
   endfunction
 
   // CASES
-  // The 0x41 frame starts at sample B0 = start. Bit i is decided at
-  // start + 8 + 16 i, and data bit 7 (i = 8) is the last masked bit, so the
-  // record carries start + 136 (236 for a start at 100).
+  // The 0x41 frame starts at sample B0 = start, after the idle wait of 160
+  // samples that follows the commit. Bit i is decided at start + 8 + 16 i,
+  // and data bit 7 (i = 8) is the last masked bit, so the record carries
+  // start + 136 (428 for a start at 292).
   task automatic uart_equal(lvt_build_t build, string name, int unsigned start,
                             int unsigned channel, bit invert);
     lvt_model model = new(build);
@@ -202,7 +203,7 @@ module lvt_model_test;
     check($sformatf("%s: armed", name), model.arm_state() == ARM_ARMED);
   endtask
 
-  // 0x41 against 0x40 differs in data bit 0, decided at 124
+  // 0x41 against 0x40 differs in data bit 0, decided at 316
   task automatic uart_not_equal();
     lvt_model model = new(large_build);
     uart_setup();
@@ -218,11 +219,11 @@ module lvt_model_test;
     regs[RegBranch+4] = branch(BR_COND, 0, ACT_TRIGGER, 0);
     commit_ok("uart not-equal", model);
     clear_wave('1);
-    uart_frame(0, 100, 'h41);
+    uart_frame(0, 292, 'h41);
     push_words(model, 0, 40, 16);
     check($sformatf("uart not-equal: one record (got %0d)", model.records.size()),
           model.records.size() == 1);
-    check_record("uart not-equal", model, 0, 124, 0, 0, UART_DATA, 16);
+    check_record("uart not-equal", model, 0, 316, 0, 0, UART_DATA, 16);
   endtask
 
   // 0xA5 clocked on rising edges at 44 + 8 j, last bit at 100
@@ -267,7 +268,7 @@ module lvt_model_test;
     check_record("spi range", model, 0, 68, 0, 0, SPI_WORD, 16);
   endtask
 
-  // 0x42, 0x41, 0x42 back to back from 100: only the last frame triggers
+  // 0x42, 0x41, 0x42 back to back from 292: only the last frame triggers
   task automatic two_states();
     lvt_model model = new(large_build);
     uart_setup();
@@ -283,17 +284,17 @@ module lvt_model_test;
     regs[RegBranch+'h10] = branch(BR_COND, 1, ACT_TRIGGER, 0);
     commit_ok("two states", model);
     clear_wave('1);
-    uart_frame(0, 100, 'h42);
-    uart_frame(0, 260, 'h41);
-    uart_frame(0, 420, 'h42);
-    push_words(model, 0, 40, 16);
+    uart_frame(0, 292, 'h42);
+    uart_frame(0, 452, 'h41);
+    uart_frame(0, 612, 'h42);
+    push_words(model, 0, 60, 16);
     check($sformatf("two states: one record (got %0d)", model.records.size()),
           model.records.size() == 1);
-    check_record("two states", model, 0, 556, 1, 0, UART_DATA, 16);
+    check_record("two states", model, 0, 748, 1, 0, UART_DATA, 16);
   endtask
 
-  // Frames at 100 and 260 decide at 236 and 396. A holdoff of 160 re-arms at
-  // 396, where the second match must trigger. One sample more misses it.
+  // Frames at 292 and 452 decide at 428 and 588. A holdoff of 160 re-arms at
+  // 588, where the second match must trigger. One sample more misses it.
   task automatic time_holdoff(int unsigned length, bit second);
     string name = $sformatf("time holdoff %0d", length);
     lvt_model model = new(large_build);
@@ -306,19 +307,19 @@ module lvt_model_test;
     regs[RegHoldoffLen] = length;
     commit_ok(name, model);
     clear_wave('1);
-    uart_frame(0, 100, 'h41);
-    uart_frame(0, 260, 'h41);
-    push_words(model, 0, 30, 16);
+    uart_frame(0, 292, 'h41);
+    uart_frame(0, 452, 'h41);
+    push_words(model, 0, 45, 16);
     check($sformatf("%s: records (got %0d)", name, model.records.size()),
           model.records.size() == (second ? 2 : 1));
-    check_record(name, model, 0, 236, 0, 0, UART_DATA, 16);
-    if (second) check_record(name, model, 1, 396, 0, 0, UART_DATA, 16);
-    check($sformatf("%s: re-arm at %0d (got %0d)", name, 236 + length, model.last_rearm_ts()),
-          model.rearm_count() == 1 && model.last_rearm_ts() == 236 + length);
+    check_record(name, model, 0, 428, 0, 0, UART_DATA, 16);
+    if (second) check_record(name, model, 1, 588, 0, 0, UART_DATA, 16);
+    check($sformatf("%s: re-arm at %0d (got %0d)", name, 428 + length, model.last_rearm_ts()),
+          model.rearm_count() == 1 && model.last_rearm_ts() == 428 + length);
   endtask
 
   // With one event of holdoff the second frame is counted, not judged, and
-  // re-arms at 397. The third frame triggers at 556.
+  // re-arms at 589. The third frame triggers at 748.
   task automatic event_holdoff();
     lvt_model model = new(large_build);
     uart_setup();
@@ -330,22 +331,22 @@ module lvt_model_test;
     regs[RegHoldoffCtrl] = 32'h1;
     commit_ok("event holdoff", model);
     clear_wave('1);
-    uart_frame(0, 100, 'h41);
-    uart_frame(0, 260, 'h41);
-    uart_frame(0, 420, 'h41);
-    push_words(model, 0, 40, 16);
+    uart_frame(0, 292, 'h41);
+    uart_frame(0, 452, 'h41);
+    uart_frame(0, 612, 'h41);
+    push_words(model, 0, 60, 16);
     check($sformatf("event holdoff: two records (got %0d)", model.records.size()),
           model.records.size() == 2);
-    check_record("event holdoff", model, 0, 236, 0, 0, UART_DATA, 16);
-    check_record("event holdoff", model, 1, 556, 0, 0, UART_DATA, 16);
-    check($sformatf("event holdoff: re-arm at 397 (got %0d)", model.last_rearm_ts()),
-          model.rearm_count() == 1 && model.last_rearm_ts() == 397);
+    check_record("event holdoff", model, 0, 428, 0, 0, UART_DATA, 16);
+    check_record("event holdoff", model, 1, 748, 0, 0, UART_DATA, 16);
+    check($sformatf("event holdoff: re-arm at 589 (got %0d)", model.last_rearm_ts()),
+          model.rearm_count() == 1 && model.last_rearm_ts() == 589);
     check("event holdoff: in holdoff", model.arm_state() == ARM_HOLDOFF);
   endtask
 
   // Bits of 17 samples against T = 16. Every bit edge lies 1 after Bn, so
-  // with SJW 2 bit k starts at 100 + 17 k and bit 8 is decided at 244. With
-  // SJW 0 nothing moves and bit 8 is decided at 236.
+  // with SJW 2 bit k starts at 292 + 17 k and bit 8 is decided at 436. With
+  // SJW 0 nothing moves and bit 8 is decided at 428.
   task automatic uart_resync(int unsigned sjw, longint unsigned expected);
     string name = $sformatf("uart resync sjw %0d", sjw);
     lvt_model model = new(large_build);
@@ -358,7 +359,7 @@ module lvt_model_test;
     regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
     commit_ok(name, model);
     clear_wave('1);
-    uart_frame_timed(0, 100, 17, 'h55, 17);
+    uart_frame_timed(0, 292, 17, 'h55, 17);
     push_words(model, 0, 40, 16);
     check($sformatf("%s: one record (got %0d)", name, model.records.size()),
           model.records.size() == 1);
@@ -366,10 +367,10 @@ module lvt_model_test;
   endtask
 
   // Bits of 18 samples, SJW 1. Each edge is clamped to Bn + 1, so bit k for
-  // k = 1..7 starts at 100 + 17 k. The edge at 244 misses the window of bit 8
-  // (ends at 243), which samples data bit 6 again and gives 0xD5. The same
-  // edge is then early for the stop bit (ph = -7), which starts at 250 and is
-  // decided low at 258, a framing error.
+  // k = 1..7 starts at 292 + 17 k. The edge at 436 misses the window of bit 8
+  // (ends at 435), which samples data bit 6 again and gives 0xD5. The same
+  // edge is then early for the stop bit (ph = -7), which starts at 442 and is
+  // decided low at 450, a framing error.
   task automatic uart_clamp();
     lvt_model model = new(large_build);
     uart_setup();
@@ -386,11 +387,11 @@ module lvt_model_test;
     regs[RegBranch+'h10] = branch(BR_COND, 1, ACT_TRIGGER, 0);
     commit_ok("uart clamp", model);
     clear_wave('1);
-    uart_frame_timed(0, 100, 18, 'h55, 18);
+    uart_frame_timed(0, 292, 18, 'h55, 18);
     push_words(model, 0, 40, 16);
     check($sformatf("uart clamp: one record (got %0d)", model.records.size()),
           model.records.size() == 1);
-    check_record("uart clamp", model, 0, 258, 1, 0, UART_FRAME_ERR, 16);
+    check_record("uart clamp", model, 0, 450, 1, 0, UART_FRAME_ERR, 16);
   endtask
 
   // T = 8, SP = 1. Frame 1 starts at 100 and its stop bit is decided at 173.
@@ -423,7 +424,7 @@ module lvt_model_test;
     check_record("uart floor", model, 1, 185, 0, 0, UART_DATA, 16);
   endtask
 
-  // A 3-sample high pulse over the start-bit sample point (107..109) is a
+  // A 3-sample high pulse over the start-bit sample point (299..301) is a
   // false start unless the channel filter (N = 4) removes it.
   task automatic glitch_filter();
     lvt_model model = new(large_build);
@@ -436,12 +437,12 @@ module lvt_model_test;
     regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
     commit_ok("glitch filter", model);
     clear_wave('1);
-    uart_frame(0, 100, 'h41);
-    set_level(0, 107, 3, 1);
+    uart_frame(0, 292, 'h41);
+    set_level(0, 299, 3, 1);
     push_words(model, 0, 40, 16);
     check($sformatf("glitch filter: one record (got %0d)", model.records.size()),
           model.records.size() == 1);
-    check_record("glitch filter", model, 0, 236, 0, 0, UART_DATA, 16);
+    check_record("glitch filter", model, 0, 428, 0, 0, UART_DATA, 16);
   endtask
 
   // Select released at 72 after four bits. The word comparator (low nibble,
@@ -525,7 +526,7 @@ module lvt_model_test;
     if (expected_records != 0) check_record(name, model, 0, 164, 0, 0, SPI_WORD, 16);
   endtask
 
-  // Limit 2 on the 0x41 condition: the second frame (396) triggers.
+  // Limit 2 on the 0x41 condition: the second frame (588) triggers.
   task automatic counter_limit();
     lvt_model model = new(large_build);
     uart_setup();
@@ -537,16 +538,16 @@ module lvt_model_test;
     regs[RegBranch] = branch(BR_COUNTER, 0, ACT_TRIGGER, 0);
     commit_ok("counter", model);
     clear_wave('1);
-    uart_frame(0, 100, 'h41);
-    uart_frame(0, 260, 'h41);
-    push_words(model, 0, 30, 16);
+    uart_frame(0, 292, 'h41);
+    uart_frame(0, 452, 'h41);
+    push_words(model, 0, 45, 16);
     check($sformatf("counter: one record (got %0d)", model.records.size()),
           model.records.size() == 1);
-    check_record("counter", model, 0, 396, 0, 0, UART_DATA, 16);
+    check_record("counter", model, 0, 588, 0, 0, UART_DATA, 16);
   endtask
 
-  // State 1 is entered at 237 with timer 0 bound to it. Length 100 times out
-  // at 337. Length 200 keeps the frame at 396 within the window.
+  // State 1 is entered at 429 with timer 0 bound to it. Length 100 times out
+  // at 529. Length 200 keeps the frame at 588 within the window.
   task automatic timer_window(bit inside_window);
     string name = inside_window ? "timer within" : "timer timeout";
     lvt_model model = new(large_build);
@@ -563,13 +564,13 @@ module lvt_model_test;
     else regs[RegBranch+'h10] = branch(BR_TIMEOUT, 0, ACT_TRIGGER, 0);
     commit_ok(name, model);
     clear_wave('1);
-    uart_frame(0, 100, 'h41);
-    uart_frame(0, 260, 'h41);
-    push_words(model, 0, 30, 16);
+    uart_frame(0, 292, 'h41);
+    uart_frame(0, 452, 'h41);
+    push_words(model, 0, 40, 16);
     check($sformatf("%s: one record (got %0d)", name, model.records.size()),
           model.records.size() == 1);
-    if (inside_window) check_record(name, model, 0, 396, 1, 0, UART_DATA, 16);
-    else check_record(name, model, 0, 337, 1, SrcTimer0, TIMER0, 16);
+    if (inside_window) check_record(name, model, 0, 588, 1, 0, UART_DATA, 16);
+    else check_record(name, model, 0, 529, 1, SrcTimer0, TIMER0, 16);
   endtask
 
   // BURST OF EVENTS IN ONE WORD
@@ -647,8 +648,9 @@ module lvt_model_test;
     check_record(name, model, 0, expected, 0, source, field, 16);
   endtask
 
-  // A commit after the word deciding 0x41 (word 14) is pushed drops it. The
-  // frame at 400 decides in the new epoch at 536.
+  // A commit after the word deciding 0x41 (word 26) is pushed drops it. The
+  // frame at 608 comes 172 samples after the first stop bit, past the idle
+  // wait of the new epoch, and decides at 744.
   task automatic commit_flush();
     lvt_model model = new(large_build);
     uart_setup();
@@ -659,14 +661,14 @@ module lvt_model_test;
     regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
     commit_ok("commit flush", model);
     clear_wave('1);
-    uart_frame(0, 100, 'h41);
-    uart_frame(0, 400, 'h41);
-    push_words(model, 0, 15, 16);
+    uart_frame(0, 292, 'h41);
+    uart_frame(0, 608, 'h41);
+    push_words(model, 0, 27, 16);
     commit_ok("commit flush second", model);
-    push_words(model, 15, 25, 16);
+    push_words(model, 27, 25, 16);
     check($sformatf("commit flush: one record (got %0d)", model.records.size()),
           model.records.size() == 1);
-    check_record("commit flush", model, 0, 536, 0, 0, UART_DATA, 16);
+    check_record("commit flush", model, 0, 744, 0, 0, UART_DATA, 16);
   endtask
 
   // DISARM after the deciding word, and single shot over two frames
@@ -681,21 +683,21 @@ module lvt_model_test;
     regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
     commit_ok("disarm", model);
     clear_wave('1);
-    uart_frame(0, 100, 'h41);
-    uart_frame(0, 260, 'h41);
-    push_words(model, 0, 15, 16);
+    uart_frame(0, 292, 'h41);
+    uart_frame(0, 452, 'h41);
+    push_words(model, 0, 27, 16);
     model.disarm();
-    push_words(model, 15, 25, 16);
+    push_words(model, 27, 33, 16);
     check($sformatf("disarm: no record (got %0d)", model.records.size()),
           model.records.size() == 0);
     check("disarm: disarmed", model.arm_state() == ARM_DISARMED);
 
     regs[RegMode] = 1;
     commit_ok("single shot", single);
-    push_words(single, 0, 40, 16);
+    push_words(single, 0, 60, 16);
     check($sformatf("single shot: one record (got %0d)", single.records.size()),
           single.records.size() == 1);
-    check_record("single shot", single, 0, 236, 0, 0, UART_DATA, 16);
+    check_record("single shot", single, 0, 428, 0, 0, UART_DATA, 16);
     check("single shot: done", single.arm_state() == ARM_DONE);
   endtask
 
@@ -745,8 +747,9 @@ module lvt_model_test;
     check_record("setup hold", model, 1, 82, 0, SrcQual0 + 1, QUAL1, 16);
   endtask
 
-  // Random 8N1 frames with the transmitter up to 3% off the nominal period.
-  // The record must fall inside the transmitted data bit 7.
+  // Random 8N1 frames with the transmitter up to 3% off the nominal period,
+  // each after the idle wait of 10 bits. The record must fall inside the
+  // transmitted data bit 7.
   task automatic uart_random(int unsigned frames);
     int unsigned errors = 0;
     for (int unsigned i = 0; i < frames; i++) begin
@@ -756,7 +759,7 @@ module lvt_model_test;
       real nominal = period + fraction / 256.0;
       int mismatch = $urandom_range(0, 600);  // 0.01% steps from -3% to +3%
       real actual = nominal * (1.0 + (mismatch - 300) / 10000.0);
-      int unsigned start = $urandom_range(20, 60);
+      int unsigned start = int'($ceil(nominal * 10)) + $urandom_range(0, 40);
       bit [7:0] data = $urandom();
       int unsigned sjw = $urandom_range(0, (period - 6 < 4) ? period - 6 : 4);
       int unsigned first_sample;
@@ -850,9 +853,9 @@ module lvt_model_test;
     check($sformatf("spi random: %0d words decoded (%0d wrong)", words, errors), errors == 0);
   endtask
 
-  // 8E1. The 0x41 frame at 100 carries parity 1 where even parity needs 0,
-  // decided at 252. A low line from 400 is a break, reported at its stop bit
-  // (400 + 8 + 16 * 10 = 568).
+  // 8E1. The 0x41 frame at 292 carries parity 1 where even parity needs 0,
+  // decided at 444. A low line from 592 is a break, reported at its stop bit
+  // (592 + 8 + 16 * 10 = 760).
   task automatic parity_and_break();
     lvt_model model = new(large_build);
     uart_setup();
@@ -867,15 +870,15 @@ module lvt_model_test;
     regs[RegBranch+4] = branch(BR_COND, 1, ACT_TRIGGER, 0);
     commit_ok("parity and break", model);
     clear_wave('1);
-    uart_frame(0, 100, 'h41);
-    set_level(0, 244, UartPeriod, 1);
-    set_level(0, 260, UartPeriod, 1);
-    set_level(0, 400, 200, 0);
-    push_words(model, 0, 45, 16);
+    uart_frame(0, 292, 'h41);
+    set_level(0, 436, UartPeriod, 1);
+    set_level(0, 452, UartPeriod, 1);
+    set_level(0, 592, 200, 0);
+    push_words(model, 0, 57, 16);
     check($sformatf("parity and break: two records (got %0d)", model.records.size()),
           model.records.size() == 2);
-    check_record("parity and break", model, 0, 252, 0, 0, UART_PARITY_ERR, 16);
-    check_record("parity and break", model, 1, 568, 0, 0, UART_BREAK, 16);
+    check_record("parity and break", model, 0, 444, 0, 0, UART_PARITY_ERR, 16);
+    check_record("parity and break", model, 1, 760, 0, 0, UART_BREAK, 16);
   endtask
 
   function automatic void check_entry(string name, const ref lvt_model_field_t entries[$],
@@ -913,19 +916,19 @@ module lvt_model_test;
     commit_ok("field log uart", model);
     model.log_fields(1);
     clear_wave('1);
-    uart_frame(0, 100, 'h41);
-    set_level(0, 244, UartPeriod, 1);
-    set_level(0, 260, UartPeriod, 1);
-    set_level(0, 400, 200, 0);
-    push_words(model, 0, 45, 16);
+    uart_frame(0, 292, 'h41);
+    set_level(0, 436, UartPeriod, 1);
+    set_level(0, 452, UartPeriod, 1);
+    set_level(0, 592, 200, 0);
+    push_words(model, 0, 57, 16);
     model.take_field_log(0, entries);
     check($sformatf("field log uart: 6 entries (got %0d)", entries.size()), entries.size() == 6);
-    check_entry("field log uart", entries, 0, UART_DATA, 0, 'h41, 124, 236);
-    check_entry("field log uart", entries, 1, UART_PARITY, 0, 1, 252, 252);
-    check_entry("field log uart", entries, 2, UART_PARITY_ERR, 0, 1, 252, 252);
-    check_entry("field log uart", entries, 3, UART_DATA, 0, 0, 424, 536);
-    check_entry("field log uart", entries, 4, UART_PARITY, 0, 0, 552, 552);
-    check_entry("field log uart", entries, 5, UART_BREAK, 0, 1, 568, 568);
+    check_entry("field log uart", entries, 0, UART_DATA, 0, 'h41, 316, 428);
+    check_entry("field log uart", entries, 1, UART_PARITY, 0, 1, 444, 444);
+    check_entry("field log uart", entries, 2, UART_PARITY_ERR, 0, 1, 444, 444);
+    check_entry("field log uart", entries, 3, UART_DATA, 0, 0, 616, 728);
+    check_entry("field log uart", entries, 4, UART_PARITY, 0, 0, 744, 744);
+    check_entry("field log uart", entries, 5, UART_BREAK, 0, 1, 760, 760);
     check("field log uart: no error flag on data", !entries[0].error && entries[2].error);
 
     model = new(large_build);
@@ -1025,18 +1028,19 @@ module lvt_model_test;
   endtask
 
   // FALSE START AND FLOOR
-  // T = 8, SP = 1, SJW 0. A one-sample low pulse at 100 hard-syncs and is
-  // sampled high at 101, a false start. The real start edge at 100 + gap is
-  // decided at 101 + gap, which is gap samples after the false start and
-  // needs no floor. The start bit is high again from 102 + gap, so a start
-  // decision moved to 107 would be a second false start and lose the frame.
-  // Data bit j is decided at 109 + gap + 8 j, and bit 7 of 0x41 carries the
-  // record at 165 + gap.
+  // T = 8, SP = 1, SJW 0. A 0xFF frame at 100 passes the idle wait, and its
+  // stop bit is decided at 173. A one-sample low pulse at 200 hard-syncs and
+  // is sampled high at 201, a false start. The real start edge at 200 + gap
+  // is decided at 201 + gap, which is gap samples after the false start and
+  // needs no floor. The start bit is high again from 202 + gap, so a start
+  // decision moved to 207 would be a second false start and lose the frame.
+  // Data bit j is decided at 209 + gap + 8 j, and bit 7 of 0x41 carries the
+  // record at 265 + gap.
   task automatic false_start(int unsigned gap);
     string name = $sformatf("false start gap %0d", gap);
     lvt_model model = new(large_build);
     lvt_model_field_t entries[$];
-    int unsigned edge_sample = 100 + gap;
+    int unsigned edge_sample = 200 + gap;
     bit [7:0] data = 'h41;
 
     regs.delete();
@@ -1053,24 +1057,70 @@ module lvt_model_test;
     model.log_fields(1);
 
     clear_wave('1);
-    set_level(0, 100, 1, 0);
+    set_level(0, 100, 8, 0);
+    set_level(0, 200, 1, 0);
     set_level(0, edge_sample, 2, 0);
     for (int j = 0; j < 8; j++) set_level(0, edge_sample + 8 + 8 * j, 8, data[j]);
-    push_words(model, 0, 20, 16);
+    push_words(model, 0, 26, 16);
 
     check($sformatf("%s: one record (got %0d)", name, model.records.size()),
           model.records.size() == 1);
-    check_record(name, model, 0, 165 + gap, 0, 0, UART_DATA, 16);
+    check_record(name, model, 0, 265 + gap, 0, 0, UART_DATA, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: two fields (got %0d)", name, entries.size()), entries.size() == 2);
+    check_entry(name, entries, 0, UART_DATA, 0, 'hFF, 109, 165);
+    check_entry(name, entries, 1, UART_DATA, 0, data, 209 + gap, 265 + gap);
+  endtask
+
+  // UART IDLE WAIT AFTER A RESTART
+  // 8N1 at T = 16 needs floor(10 T) = 160 high samples before the first
+  // start edge. From a commit into a high line the edge at 160 starts a frame
+  // and 159 does not. When the line rises at 40, the wait counts from 40.
+  // A frame that the wait rejects is lost, and later edges inside it are
+  // rejected too, since the line was not high long enough before them.
+  task automatic uart_idle_wait(int unsigned rise, int unsigned start, bit decoded);
+    string name = $sformatf("uart idle wait rise %0d start %0d", rise, start);
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    uart_setup();
+    commit_ok(name, model);
+    model.log_fields(1);
+    clear_wave('1);
+    set_level(0, 0, rise, 0);
+    uart_frame(0, start, 'h41);
+    push_words(model, 0, (start + 200) / 16, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: %0d fields (got %0d)", name, decoded, entries.size()),
+          entries.size() == decoded);
+    if (decoded) check_entry(name, entries, 0, UART_DATA, 0, 'h41, start + 24, start + 136);
+  endtask
+
+  // A false start right after the commit does not end the wait. The pulse
+  // at 200 is sampled high at 208, the frame at 230 comes 29 samples after
+  // the pulse and is not decoded, and the frame at 540 comes 166 samples
+  // after the last stop bit rose and is.
+  task automatic uart_idle_false_start();
+    string name = "uart idle wait after a false start";
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    uart_setup();
+    commit_ok(name, model);
+    model.log_fields(1);
+    clear_wave('1);
+    set_level(0, 200, 1, 0);
+    uart_frame(0, 230, 'h41);
+    uart_frame(0, 540, 'h42);
+    push_words(model, 0, 47, 16);
     model.take_field_log(0, entries);
     check($sformatf("%s: one field (got %0d)", name, entries.size()), entries.size() == 1);
-    check_entry(name, entries, 0, UART_DATA, 0, data, 109 + gap, 165 + gap);
+    check_entry(name, entries, 0, UART_DATA, 0, 'h42, 564, 676);
   endtask
 
   // STATUS STATE OUTSIDE ARMED
-  // The two_states streams: 0x41 at 260 advances to state 1 at 396, and 0x42
-  // at 420 triggers in state 1 at 556 (word 34). STATUS[6:4] reads 1 while
+  // The two_states streams: 0x41 at 452 advances to state 1 at 588, and 0x42
+  // at 612 triggers in state 1 at 748 (word 46). STATUS[6:4] reads 1 while
   // armed in state 1 and 0 in HOLDOFF or DONE. The default holdoff of 16
-  // re-arms into state 0 at 572 (word 35).
+  // re-arms into state 0 at 764 (word 47).
   task automatic status_state(bit single_shot);
     string name = single_shot ? "status in done" : "status in holdoff";
     lvt_model model = new(large_build);
@@ -1088,33 +1138,33 @@ module lvt_model_test;
     regs[RegBranch+'h10] = branch(BR_COND, 1, ACT_TRIGGER, 0);
     commit_ok(name, model);
     clear_wave('1);
-    uart_frame(0, 100, 'h42);
-    uart_frame(0, 260, 'h41);
-    uart_frame(0, 420, 'h42);
+    uart_frame(0, 292, 'h42);
+    uart_frame(0, 452, 'h41);
+    uart_frame(0, 612, 'h42);
 
-    // words 0 to 33 processed
-    push_words(model, 0, 35, 16);
+    // words 0 to 45 processed
+    push_words(model, 0, 47, 16);
     check($sformatf("%s: armed before the trigger", name), model.arm_state() == ARM_ARMED);
     check($sformatf("%s: state 1 while armed (got %0d)", name, model.seq_state()),
           model.seq_state() == 1);
 
-    // word 34 processed
-    push_words(model, 35, 1, 16);
+    // word 46 processed
+    push_words(model, 47, 1, 16);
     check($sformatf("%s: one record (got %0d)", name, model.records.size()),
           model.records.size() == 1);
-    check_record(name, model, 0, 556, 1, 0, UART_DATA, 16);
+    check_record(name, model, 0, 748, 1, 0, UART_DATA, 16);
     check($sformatf("%s: arm state (got %0d)", name, model.arm_state()),
           model.arm_state() == (single_shot ? ARM_DONE : ARM_HOLDOFF));
     check($sformatf("%s: state reads 0 (got %0d)", name, model.seq_state()),
           model.seq_state() == 0);
 
-    // word 35 processed
-    push_words(model, 36, 4, 16);
+    // word 47 processed
+    push_words(model, 48, 4, 16);
     if (single_shot) begin
       check($sformatf("%s: still done", name), model.arm_state() == ARM_DONE);
     end else begin
-      check($sformatf("%s: re-armed at 572 (got %0d)", name, model.last_rearm_ts()),
-            model.arm_state() == ARM_ARMED && model.last_rearm_ts() == 572);
+      check($sformatf("%s: re-armed at 764 (got %0d)", name, model.last_rearm_ts()),
+            model.arm_state() == ARM_ARMED && model.last_rearm_ts() == 764);
     end
     check($sformatf("%s: state 0 after (got %0d)", name, model.seq_state()),
           model.seq_state() == 0);
@@ -1168,13 +1218,13 @@ module lvt_model_test;
   endtask
 
   initial begin
-    uart_equal(large_build, "uart equal large", 100, 0, 0);
-    uart_equal(small_build, "uart equal small", 100, 0, 0);
-    uart_equal(large_build, "uart edges at position 0", 96, 0, 0);
-    uart_equal(large_build, "uart edges at position 15", 111, 0, 0);
-    uart_equal(small_build, "uart small edges at position 7", 103, 2, 0);
-    uart_equal(large_build, "uart inverted channel 9", 100, 9, 1);
-    uart_equal(small_build, "uart small inverted channel 3", 100, 3, 1);
+    uart_equal(large_build, "uart equal large", 292, 0, 0);
+    uart_equal(small_build, "uart equal small", 292, 0, 0);
+    uart_equal(large_build, "uart edges at position 0", 288, 0, 0);
+    uart_equal(large_build, "uart edges at position 15", 303, 0, 0);
+    uart_equal(small_build, "uart small edges at position 7", 295, 2, 0);
+    uart_equal(large_build, "uart inverted channel 9", 292, 9, 1);
+    uart_equal(small_build, "uart small inverted channel 3", 292, 3, 1);
     uart_not_equal();
     spi_equal();
     spi_range();
@@ -1182,8 +1232,8 @@ module lvt_model_test;
     time_holdoff(160, 1);
     time_holdoff(161, 0);
     event_holdoff();
-    uart_resync(2, 244);
-    uart_resync(0, 236);
+    uart_resync(2, 436);
+    uart_resync(0, 428);
     uart_clamp();
     uart_floor();
     glitch_filter();
@@ -1208,6 +1258,11 @@ module lvt_model_test;
     refused_commit();
     field_log();
     for (int unsigned gap = 2; gap <= 5; gap++) false_start(gap);
+    uart_idle_wait(0, 160, 1);
+    uart_idle_wait(0, 159, 0);
+    uart_idle_wait(40, 200, 1);
+    uart_idle_wait(40, 199, 0);
+    uart_idle_false_start();
     status_state(0);
     status_state(1);
     ctrl_write();
