@@ -1217,6 +1217,545 @@ module lvt_model_test;
           result == CTRL_REFUSED && model.last_error_addr() == 'h614 && err_addr == 'h614);
   endtask
 
+  // CAN FRAMES
+  // T = 16, SP = 12, SJW 2. A dominant bit at 32 starts the decisions, and
+  // the frame's start of frame comes at 256, after more than 11 recessive
+  // decisions. Bus bit k of the frame is decided at 268 + 16 k.
+  localparam int unsigned CanStart = 256;
+
+  bit can_bus[$];  // bus bits from the start of frame
+  int unsigned can_index[$];  // bus index of each destuffed bit up to the last CRC bit
+
+  function automatic void push_value(ref bit bits[$], input bit [31:0] value,
+                                     input int unsigned count);
+    for (int i = int'(count) - 1; i >= 0; i--) bits.push_back(value[i]);
+  endfunction
+
+  // remainder of M(x) x^15 divided by x^15 + x^14 + x^10 + x^8 + x^7 + x^4 + x^3 + 1
+  function automatic bit [14:0] crc_by_division(bit bits[$]);
+    bit work[$];
+    bit [15:0] divisor = 16'hC599;
+    bit [14:0] remainder;
+    work = bits;
+    repeat (15) work.push_back(0);
+    for (int i = 0; i < bits.size(); i++) begin
+      if (work[i]) for (int j = 0; j < 16; j++) work[i+j] ^= divisor[15-j];
+    end
+    for (int j = 0; j < 15; j++) remainder[14-j] = work[bits.size()+j];
+    return remainder;
+  endfunction
+
+  // Returns the CRC that the frame carries, which is the true one XOR crc_flip.
+  function automatic bit [14:0] can_frame(bit extended, bit [28:0] id, bit [3:0] dlc,
+                                          bit [7:0] data[], bit [14:0] crc_flip);
+    bit bits[$];
+    bit [14:0] crc;
+    int unsigned run;
+    bit last;
+
+    bits.push_back(0);
+    if (extended) begin
+      push_value(bits, id[28:18], 11);
+      push_value(bits, 2'b11, 2);
+      push_value(bits, id[17:0], 18);
+      push_value(bits, 3'b000, 3);
+    end else begin
+      push_value(bits, id[10:0], 11);
+      push_value(bits, 3'b000, 3);
+    end
+    push_value(bits, dlc, 4);
+    foreach (data[i]) push_value(bits, data[i], 8);
+    crc = crc_by_division(bits) ^ crc_flip;
+    push_value(bits, crc, 15);
+
+    // stuffing after five equal bus bits
+    can_bus.delete();
+    can_index.delete();
+    run = 0;
+    foreach (bits[i]) begin
+      if (run == 5) begin
+        can_bus.push_back(!last);
+        last = !last;
+        run  = 1;
+      end
+      can_index.push_back(can_bus.size());
+      can_bus.push_back(bits[i]);
+      if (i != 0 && bits[i] == last) run++;
+      else run = 1;
+      last = bits[i];
+    end
+    if (run == 5) can_bus.push_back(!last);
+
+    // CRC delimiter, ACK, ACK delimiter, EOF and intermission
+    push_value(can_bus, 0, 0);
+    can_bus.push_back(1);
+    can_bus.push_back(0);
+    repeat (11) can_bus.push_back(1);
+    return crc;
+  endfunction
+
+  function automatic longint can_decision(int unsigned bus_bit);
+    return CanStart + 12 + 16 * bus_bit;
+  endfunction
+
+  function automatic longint can_field_bit(int unsigned destuffed);
+    return can_decision(can_index[destuffed]);
+  endfunction
+
+  function automatic void can_setup();
+    regs.delete();
+    regs[RegSlotProto]  = PROTO_CAN;
+    regs[RegSlotLines]  = 0;
+    regs[RegSlotPeriod] = 16;
+    regs[RegSlotSample] = 12;
+    regs[RegSlotSjw]    = 2;
+  endfunction
+
+  function automatic void can_wave();
+    clear_wave('1);
+    set_level(0, 32, 16, 0);
+    foreach (can_bus[k]) set_level(0, CanStart + 16 * k, 16, can_bus[k]);
+  endfunction
+
+  // The CRC by division must give the values worked out for these frames.
+  task automatic can_known_crc();
+    bit [7:0] two[] = '{'h11, 'h22};
+    bit [7:0] one[] = '{'hA5};
+    bit [7:0] stuffed[] = '{'h5A};
+    bit [14:0] crc;
+    crc = can_frame(0, 'h123, 2, two, 0);
+    check($sformatf("can crc 0x123: 0x4b7 (got 0x%0h)", crc), crc == 'h4B7);
+    crc = can_frame(1, 'h1ABC_DE12, 1, one, 0);
+    check($sformatf("can crc 0x1abcde12: 0x6694 (got 0x%0h)", crc), crc == 'h6694);
+    crc = can_frame(0, 'h0E0, 1, stuffed, 0);
+    check($sformatf("can crc 0x0e0: 0x479a (got 0x%0h)", crc), crc == 'h479A);
+  endtask
+
+  // Standard frame 0x123, DLC 2, 0x11 0x22. Destuffed bits: SOF 0, identifier
+  // 1 to 11, RTR 12, IDE 13, r0 14, DLC 15 to 18, data 19 to 34, CRC 35 to 49.
+  // The identifier comparator (standard format) is decided at bit 11 and
+  // reports at the IDE lane. An extended-format comparator with a mask of 0
+  // yields nothing on this frame.
+  task automatic can_standard();
+    string name = "can standard";
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    bit [7:0] data[] = '{'h11, 'h22};
+    longint ack_bit;
+    void'(can_frame(0, 'h123, 2, data, 0));
+    can_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, CAN_ID, 1, 0);
+    regs[RegCmpA] = 'h123;
+    regs[RegCmpB] = 'h7FF;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, CAN_ID, 1, 0) | (32'd1 << 24);
+    regs[RegCmpB+'h10] = 0;
+    condition(0, 0, 'b01);
+    condition(1, 0, 'b10);
+    regs[RegBranch]   = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    regs[RegBranch+4] = branch(BR_COND, 1, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    model.log_fields(1);
+    can_wave();
+    push_words(model, 0, (CanStart + 16 * can_bus.size()) / 16 + 2, 16);
+
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, can_field_bit(13), 0, 0, CAN_ID, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: 10 entries (got %0d)", name, entries.size()), entries.size() == 10);
+    check_entry(name, entries, 0, CAN_SOF, 0, 0, can_field_bit(0), can_field_bit(0));
+    check_entry(name, entries, 1, CAN_ID, 0, 'h123, can_field_bit(1), can_field_bit(11));
+    check_entry(name, entries, 2, CAN_IDE, 0, 0, can_field_bit(13), can_field_bit(13));
+    check_entry(name, entries, 3, CAN_RTR, 0, 0, can_field_bit(14), can_field_bit(14));
+    check_entry(name, entries, 4, CAN_DLC, 0, 2, can_field_bit(15), can_field_bit(18));
+    check_entry(name, entries, 5, CAN_DATA, 0, 'h11, can_field_bit(19), can_field_bit(26));
+    check_entry(name, entries, 6, CAN_DATA, 1, 'h22, can_field_bit(27), can_field_bit(34));
+    check_entry(name, entries, 7, CAN_CRC, 0, 'h4B7, can_field_bit(35), can_field_bit(49));
+    ack_bit = can_index[49] + 2;
+    check_entry(name, entries, 8, CAN_ACK, 0, 0, can_decision(ack_bit), can_decision(ack_bit));
+    check_entry(name, entries, 9, CAN_EOF, 0, 'h7F, can_decision(ack_bit + 2),
+                can_decision(ack_bit + 8));
+  endtask
+
+  // Extended frame 0x1ABCDE12, DLC 1, 0xA5. Destuffed bits: SOF 0, base
+  // identifier 1 to 11, SRR 12, IDE 13, extension 14 to 31, RTR 32, r1 33,
+  // r0 34, DLC 35 to 38, data 39 to 46, CRC 47 to 61. The extended comparator
+  // decides at bit 31, and the standard one on the same base bits yields
+  // nothing.
+  task automatic can_extended();
+    string name = "can extended";
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    bit [7:0] data[] = '{'hA5};
+    void'(can_frame(1, 'h1ABC_DE12, 1, data, 0));
+    can_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, CAN_ID, 1, 0) | (32'd1 << 24);
+    regs[RegCmpA] = 'h1ABC_DE12;
+    regs[RegCmpB] = 'h1FFF_FFFF;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, CAN_ID, 1, 0);
+    regs[RegCmpA+'h10] = 'h1ABC_DE12 >> 18;
+    regs[RegCmpB+'h10] = 'h7FF;
+    condition(0, 0, 'b01);
+    condition(1, 0, 'b10);
+    regs[RegBranch]   = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    regs[RegBranch+4] = branch(BR_COND, 1, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    model.log_fields(1);
+    can_wave();
+    push_words(model, 0, (CanStart + 16 * can_bus.size()) / 16 + 2, 16);
+
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, can_field_bit(31), 0, 0, CAN_ID, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: 10 entries (got %0d)", name, entries.size()), entries.size() == 10);
+    check_entry(name, entries, 1, CAN_IDE, 0, 1, can_field_bit(13), can_field_bit(13));
+    check_entry(name, entries, 2, CAN_ID, 0, 'h1ABC_DE12, can_field_bit(1), can_field_bit(31));
+    check_entry(name, entries, 3, CAN_RTR, 0, 0, can_field_bit(32), can_field_bit(32));
+    check_entry(name, entries, 4, CAN_SRR, 0, 1, can_field_bit(33), can_field_bit(33));
+    check_entry(name, entries, 5, CAN_DLC, 0, 1, can_field_bit(35), can_field_bit(38));
+    check_entry(name, entries, 6, CAN_DATA, 0, 'hA5, can_field_bit(39), can_field_bit(46));
+    check_entry(name, entries, 7, CAN_CRC, 0, 'h6694, can_field_bit(47), can_field_bit(61));
+  endtask
+
+  // Identifier 0x0E0 ends in five dominant bits, so a stuff bit follows the
+  // last identifier bit and RTR moves to bus bit 13. The comparator reports
+  // at the IDE lane on bus bit 14, and no lane sits on the stuff bit.
+  task automatic can_stuff_after_id();
+    string name = "can stuff after id";
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    bit [7:0] data[] = '{'h5A};
+    void'(can_frame(0, 'h0E0, 1, data, 0));
+    check($sformatf("%s: stuff bit at bus bit 12", name),
+          can_index[11] == 11 && can_index[12] == 13 && can_bus[12] == 1);
+    can_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, CAN_ID, 1, 0);
+    regs[RegCmpA] = 'h0E0;
+    regs[RegCmpB] = 'h7FF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    model.log_fields(1);
+    can_wave();
+    push_words(model, 0, (CanStart + 16 * can_bus.size()) / 16 + 2, 16);
+
+    check_record(name, model, 0, can_decision(14), 0, 0, CAN_ID, 16);
+    model.take_field_log(0, entries);
+    check_entry(name, entries, 1, CAN_ID, 0, 'h0E0, can_decision(1), can_decision(11));
+    check_entry(name, entries, 2, CAN_IDE, 0, 0, can_decision(14), can_decision(14));
+    check_entry(name, entries, 3, CAN_RTR, 0, 0, can_decision(15), can_decision(15));
+    check_entry(name, entries, 6, CAN_CRC, 0, 'h479A, can_field_bit(27), can_field_bit(41));
+  endtask
+
+  // 0x123 with data 0x00 0xFF carries stuff bits in the data. The first one
+  // after data bit 0 is sent equal to the five before it, which gives
+  // CAN_STUFF_ERR there and an abort. Data byte 0 is never completed.
+  task automatic can_stuff_error();
+    string name = "can stuff error";
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    bit [7:0] data[] = '{'h00, 'hFF};
+    int unsigned bad = 0;
+    void'(can_frame(0, 'h123, 2, data, 0));
+    for (int unsigned k = can_index[19]; k < can_index[34]; k++) begin
+      if (bad == 0 && !(k inside {can_index})) bad = k;
+    end
+    can_bus[bad] = !can_bus[bad];
+    can_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, CAN_STUFF_ERR, 1, 0);
+    regs[RegCmpB] = 0;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, CAN_DATA, 0, 0);
+    regs[RegCmpA+'h10] = 0;
+    regs[RegCmpB+'h10] = 'hFF;
+    condition(0, 0, 'b01);
+    condition(1, 0, 'b10);
+    regs[RegBranch]   = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    regs[RegBranch+4] = branch(BR_COND, 1, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    model.log_fields(1);
+    can_wave();
+    push_words(model, 0, (CanStart + 16 * can_bus.size()) / 16 + 2, 16);
+
+    check($sformatf("%s: stuff bit inside byte 0 (bus bit %0d)", name, bad),
+          bad > can_index[19] && bad < can_index[26]);
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, can_decision(bad), 0, 0, CAN_STUFF_ERR, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: 6 entries (got %0d)", name, entries.size()), entries.size() == 6);
+    check_entry(name, entries, 4, CAN_DLC, 0, 2, can_field_bit(15), can_field_bit(18));
+    check_entry(name, entries, 5, CAN_STUFF_ERR, 0, 1, can_decision(bad), can_decision(bad));
+  endtask
+
+  // A CRC one off in its last bit gives CAN_CRC_ERR on the last CRC lane,
+  // and the ACK slot and EOF are not decoded.
+  task automatic can_crc_error();
+    string name = "can crc error";
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    bit [7:0] data[] = '{'h11, 'h22};
+    void'(can_frame(0, 'h123, 2, data, 1));
+    can_setup();
+    commit_ok(name, model);
+    model.log_fields(1);
+    can_wave();
+    push_words(model, 0, (CanStart + 16 * can_bus.size()) / 16 + 2, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: 9 entries (got %0d)", name, entries.size()), entries.size() == 9);
+    check_entry(name, entries, 7, CAN_CRC, 0, 'h4B6, can_field_bit(35), can_field_bit(49));
+    check_entry(name, entries, 8, CAN_CRC_ERR, 0, 1, can_field_bit(49), can_field_bit(49));
+  endtask
+
+  // LIN FRAMES
+  // T = 16, SP = 8. A break of 14 bits from 100 ends at 324, a one-bit
+  // delimiter follows, and byte i starts at 340 + 160 i. Its data bit j is
+  // decided at 364 + 160 i + 16 j and its stop bit at 492 + 160 i.
+  localparam int unsigned LinByte = 340;
+
+  function automatic longint lin_bit(int unsigned byte_index, int unsigned bit_index);
+    return LinByte + 160 * byte_index + 24 + 16 * bit_index;
+  endfunction
+
+  function automatic void lin_wave(bit [7:0] bytes[], int unsigned low_stop);
+    clear_wave('1);
+    set_level(0, 100, 224, 0);
+    foreach (bytes[i]) begin
+      set_level(0, LinByte + 160 * i, 16, 0);
+      for (int j = 0; j < 8; j++) set_level(0, LinByte + 160 * i + 16 + 16 * j, 16, bytes[i][j]);
+      if (i == low_stop) set_level(0, LinByte + 160 * i + 144, 16, 0);
+    end
+  endfunction
+
+  // Identifier 0x10 has P0 1 and P1 0, so the protected identifier is 0x50,
+  // with two data bytes. For 0xF0 0x20 the classic sum is 0x110, 0x11 after
+  // the carry, checksum 0xEE. The enhanced sum adds 0x50 to give 0x160,
+  // 0x61 after the carry, checksum 0x9E.
+  task automatic lin_frame(bit enhanced, bit [7:0] checksum, bit [7:0] sync, bit [7:0] pid,
+                           int unsigned low_stop, field_id_e error, longint error_sample,
+                           int unsigned entry_count);
+    string name = $sformatf("lin %s checksum 0x%0h sync 0x%0h pid 0x%0h stop %0d",
+                            enhanced ? "enhanced" : "classic", checksum, sync, pid, low_stop);
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    bit [7:0] bytes[] = '{sync, pid, 'hF0, 'h20, checksum};
+    regs.delete();
+    regs[RegSlotProto] = PROTO_LIN;
+    regs[RegSlotPeriod] = 16;
+    regs[RegSlotSample] = 8;
+    regs[RegSlotSjw] = 1;
+    regs['h220] = enhanced;
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, error, 1, 0);
+    regs[RegCmpB] = 0;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    model.log_fields(1);
+    lin_wave(bytes, low_stop);
+    push_words(model, 0, 80, 16);
+
+    model.take_field_log(0, entries);
+    check($sformatf("%s: %0d entries (got %0d)", name, entry_count, entries.size()),
+          entries.size() == entry_count);
+    check_entry(name, entries, 0, LIN_BREAK, 0, 1, 324, 324);
+    check_entry(name, entries, 1, LIN_SYNC, 0, sync, lin_bit(0, 0), lin_bit(0, 7));
+    if (error == FIELD_NONE) begin
+      check_entry(name, entries, 2, LIN_PID, 0, pid, lin_bit(1, 0), lin_bit(1, 7));
+      check_entry(name, entries, 3, LIN_DATA, 0, 'hF0, lin_bit(2, 0), lin_bit(2, 7));
+      check_entry(name, entries, 4, LIN_DATA, 1, 'h20, lin_bit(3, 0), lin_bit(3, 7));
+      check_entry(name, entries, 5, LIN_CHECKSUM, 0, checksum, lin_bit(4, 0), lin_bit(4, 7));
+      check($sformatf("%s: no record (got %0d)", name, model.records.size()),
+            model.records.size() == 0);
+    end else begin
+      foreach (entries[i]) begin
+        if (entries[i].field == error) check_entry(name, entries, i, error, 0, 1, error_sample,
+                                                   error_sample);
+      end
+      check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+            model.records.size() == 1);
+      check_record(name, model, 0, error_sample, 0, 0, error, 16);
+    end
+  endtask
+
+  // I2C TRANSFERS
+  // SCL on channel 0 and SDA on channel 1, both idle high. Both lines rise
+  // at sample 0 from the reset level of the filter, which is a STOP. A bit takes 40
+  // samples from i2c_time: SDA changes at +5, SCL rises at +20 and falls at
+  // +40, where the bit is decided. START is SDA falling at i2c_time with SCL
+  // high, a repeated START SDA falling at +30, and STOP SDA rising at +30.
+  int unsigned i2c_time;
+
+  function automatic void line_from(int unsigned ch, int unsigned first, bit level);
+    set_level(ch, first, WaveLength - first, level);
+  endfunction
+
+  function automatic void i2c_start(int unsigned at);
+    i2c_time = at;
+    line_from(1, i2c_time, 0);
+    line_from(0, i2c_time + 10, 0);
+    i2c_time += 10;
+  endfunction
+
+  function automatic void i2c_bit(bit value);
+    line_from(1, i2c_time + 5, value);
+    line_from(0, i2c_time + 20, 1);
+    line_from(0, i2c_time + 40, 0);
+    i2c_time += 40;
+  endfunction
+
+  function automatic void i2c_byte(bit [7:0] value, bit ack);
+    for (int j = 7; j >= 0; j--) i2c_bit(value[j]);
+    i2c_bit(ack);
+  endfunction
+
+  function automatic void i2c_restart();
+    line_from(1, i2c_time + 5, 1);
+    line_from(0, i2c_time + 20, 1);
+    line_from(1, i2c_time + 30, 0);
+    line_from(0, i2c_time + 40, 0);
+    i2c_time += 40;
+  endfunction
+
+  function automatic void i2c_stop();
+    line_from(1, i2c_time + 5, 0);
+    line_from(0, i2c_time + 20, 1);
+    line_from(1, i2c_time + 30, 1);
+    i2c_time += 60;
+  endfunction
+
+  function automatic void i2c_setup();
+    regs.delete();
+    regs[RegSlotProto] = PROTO_I2C;
+    regs[RegSlotLines] = 1 << 8;
+  endfunction
+
+  // S 0xA0 (0x50 write) ACK 0x3C ACK P from 100. Bits are decided at
+  // 150 + 40 k, the STOP is at 860. The 7-bit comparator with a mask of 0
+  // reports at the fifth address bit (310), the 10-bit one yields nothing,
+  // and the data comparator fires once, so the STOP adds no data bit.
+  task automatic i2c_seven_bit();
+    string name = "i2c 7-bit write";
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    i2c_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, I2C_ADDR, 1, 0);
+    regs[RegCmpB] = 0;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, I2C_ADDR, 1, 0) | (32'd1 << 24);
+    regs[RegCmpB+'h10] = 0;
+    regs[RegCmpCtrl+'h20] = cmp_ctrl(CMP_IN_RANGE, I2C_DATA, 1, 0);
+    regs[RegCmpA+'h20] = 0;
+    regs[RegCmpB+'h20] = 'hFF;
+    regs[RegCondCtrl] = 32'h11;
+    regs[RegCondSlots] = 32'h7;
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    model.log_fields(1);
+    clear_wave('1);
+    i2c_start(100);
+    i2c_byte('hA0, 0);
+    i2c_byte('h3C, 0);
+    i2c_stop();
+    push_words(model, 0, 60, 16);
+
+    check($sformatf("%s: two records (got %0d)", name, model.records.size()),
+          model.records.size() == 2);
+    check_record(name, model, 0, 310, 0, 0, I2C_ADDR, 16);
+    check_record(name, model, 1, 510, 0, 0, I2C_DATA, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: 8 entries (got %0d)", name, entries.size()), entries.size() == 8);
+    check_entry(name, entries, 0, I2C_STOP, 0, 1, 0, 0);
+    check_entry(name, entries, 1, I2C_START, 0, 1, 100, 100);
+    check_entry(name, entries, 2, I2C_ADDR, 0, 'h50, 150, 390);
+    check_entry(name, entries, 3, I2C_RW, 0, 0, 430, 430);
+    check_entry(name, entries, 4, I2C_ACK, 0, 0, 470, 470);
+    check_entry(name, entries, 5, I2C_DATA, 0, 'h3C, 510, 790);
+    check_entry(name, entries, 6, I2C_ACK, 1, 0, 830, 830);
+    check_entry(name, entries, 7, I2C_STOP, 0, 1, 860, 860);
+  endtask
+
+  // 10-bit address 0x2A5: S 0xF4 ACK 0xA5 ACK, then a repeated START, 0xF5
+  // (read) ACK, 0x77 NACK, P. Bits from 150 + 40 k, the repeated START at
+  // 860, then bits from 910 + 40 k, STOP at 1620. The 10-bit comparator
+  // reports at A0 (790), the 7-bit one never. After the repeated START the
+  // address has only A9 and A8 (0x200), and the data byte counts from 0.
+  task automatic i2c_ten_bit();
+    string name = "i2c 10-bit";
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    i2c_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, I2C_ADDR, 1, 0) | (32'd1 << 24);
+    regs[RegCmpA] = 'h2A5;
+    regs[RegCmpB] = 'h3FF;
+    regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, I2C_ADDR, 1, 0);
+    regs[RegCmpB+'h10] = 0;
+    regs[RegCondCtrl] = 32'h11;
+    regs[RegCondSlots] = 32'h3;
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    model.log_fields(1);
+    clear_wave('1);
+    i2c_start(100);
+    i2c_byte('hF4, 0);
+    i2c_byte('hA5, 0);
+    i2c_restart();
+    i2c_byte('hF5, 0);
+    i2c_byte('h77, 1);
+    i2c_stop();
+    push_words(model, 0, 110, 16);
+
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, 790, 0, 0, I2C_ADDR, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: 13 entries (got %0d)", name, entries.size()), entries.size() == 13);
+    check_entry(name, entries, 0, I2C_STOP, 0, 1, 0, 0);
+    check_entry(name, entries, 2, I2C_RW, 0, 0, 430, 430);
+    check_entry(name, entries, 4, I2C_ADDR, 0, 'h2A5, 150, 790);
+    check_entry(name, entries, 6, I2C_RESTART, 0, 1, 860, 860);
+    check_entry(name, entries, 7, I2C_ADDR, 0, 'h200, 910, 1150);
+    check_entry(name, entries, 8, I2C_RW, 0, 1, 1190, 1190);
+    check_entry(name, entries, 9, I2C_ACK, 0, 0, 1230, 1230);
+    check_entry(name, entries, 10, I2C_DATA, 0, 'h77, 1270, 1550);
+    check_entry(name, entries, 11, I2C_ACK, 1, 1, 1590, 1590);
+    check_entry(name, entries, 12, I2C_STOP, 0, 1, 1620, 1620);
+  endtask
+
+  // S, three bits of 0x50, a repeated START at 260, then 0xA0 ACK P with bits
+  // from 310 + 40 k. The range 0x40..0x5F is settled by the second address
+  // bit, but a 7-bit comparator waits for the fifth. The cut address yields
+  // nothing, and the full one reports at 470.
+  task automatic i2c_restart_in_address();
+    string name = "i2c restart in address";
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    i2c_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_IN_RANGE, I2C_ADDR, 1, 0);
+    regs[RegCmpA] = 'h40;
+    regs[RegCmpB] = 'h5F;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    model.log_fields(1);
+    clear_wave('1);
+    i2c_start(100);
+    i2c_bit(1);
+    i2c_bit(0);
+    i2c_bit(1);
+    i2c_restart();
+    i2c_byte('hA0, 0);
+    i2c_stop();
+    push_words(model, 0, 50, 16);
+
+    check($sformatf("%s: one record (got %0d)", name, model.records.size()),
+          model.records.size() == 1);
+    check_record(name, model, 0, 470, 0, 0, I2C_ADDR, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: 7 entries (got %0d)", name, entries.size()), entries.size() == 7);
+    check_entry(name, entries, 0, I2C_STOP, 0, 1, 0, 0);
+    check_entry(name, entries, 2, I2C_RESTART, 0, 1, 260, 260);
+    check_entry(name, entries, 3, I2C_ADDR, 0, 'h50, 310, 550);
+  endtask
+
   initial begin
     uart_equal(large_build, "uart equal large", 292, 0, 0);
     uart_equal(small_build, "uart equal small", 292, 0, 0);
@@ -1266,6 +1805,22 @@ module lvt_model_test;
     status_state(0);
     status_state(1);
     ctrl_write();
+    can_known_crc();
+    can_standard();
+    can_extended();
+    can_stuff_after_id();
+    can_stuff_error();
+    can_crc_error();
+    lin_frame(0, 'hEE, 'h55, 'h50, 9, FIELD_NONE, 0, 6);
+    lin_frame(1, 'h9E, 'h55, 'h50, 9, FIELD_NONE, 0, 6);
+    lin_frame(0, 'h9E, 'h55, 'h50, 9, LIN_CHECKSUM_ERR, lin_bit(4, 7), 7);
+    lin_frame(1, 'hEE, 'h55, 'h50, 9, LIN_CHECKSUM_ERR, lin_bit(4, 7), 7);
+    lin_frame(0, 'hEE, 'h54, 'h50, 9, LIN_SYNC_ERR, lin_bit(0, 7), 3);
+    lin_frame(0, 'hEE, 'h55, 'h10, 9, LIN_PARITY_ERR, lin_bit(1, 7), 7);
+    lin_frame(0, 'hEE, 'h55, 'h50, 2, LIN_FRAME_ERR, lin_bit(2, 7) + 16, 5);
+    i2c_seven_bit();
+    i2c_ten_bit();
+    i2c_restart_in_address();
     uart_random(300);
     spi_random(300);
     $display("%0d passed, %0d failed", passed, failed);
