@@ -7,7 +7,9 @@ mkdir -p "${build}"
 cd "${build}"
 
 # Width warnings are expected in class code that mixes int and bit fields.
+# The cases run in a few seconds unoptimized, and -O0 halves the C++ build.
 verilator --binary --timing -j 2 -Wno-fatal -Wno-WIDTH -Wno-SYMRSVDWORD \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --x-assign unique --x-initial unique \
   +incdir+"${root}/dv/model" \
   "${root}/rtl/lvt_pkg.sv" \
