@@ -14,6 +14,17 @@ module lvt_xcheck;
   localparam int unsigned BackToBackPercent = 20;
   localparam int unsigned SelectEdgePercent = 20;
   localparam int unsigned LeadWords = 2;
+  localparam int unsigned NackPercent = 10;
+  localparam int unsigned TenBitPercent = 25;
+  localparam int unsigned ReadPercent = 30;
+  localparam int unsigned CrcErrorPercent = 10;
+  localparam int unsigned StuffErrorPercent = 10;
+  localparam int unsigned RemotePercent = 10;
+  localparam int unsigned ExtendedPercent = 40;
+  localparam int unsigned ChecksumErrorPercent = 10;
+  localparam int unsigned PidErrorPercent = 10;
+  localparam int CanMismatchMaxPpm = 10000;
+  localparam int unsigned CanErrorIdleBits = 170;
   localparam byte VcdCodeFirst = "!";
 
   // REGISTER OFFSETS
@@ -25,6 +36,7 @@ module lvt_xcheck;
   localparam int unsigned RegSlotSjw = 'h214;
   localparam int unsigned RegSlotUart = 'h218;
   localparam int unsigned RegSlotSpi = 'h21C;
+  localparam int unsigned RegSlotExt = 'h220;
 
   lvt_build_t large_build = '{16, 16, 4, 8, 4, 2, 8, 3};
   lvt_build_t small_build = '{4, 8, 2, 4, 2, 1, 4, 2};
@@ -237,8 +249,10 @@ module lvt_xcheck;
       $sformatf(" invert %0d mismatch_ppm %0d", test.invert[LineData], mismatch_ppm)
     };
 
+    // the first frame after the commit waits for floor(F T) idle samples
     test.stream.set(LineData, 1);
-    test.stream.run_to(LeadWords * test.build.spc + $urandom_range(period_fixed / FracScale, 1));
+    test.stream.run_to(LeadWords * test.build.spc + frame_bits * period_fixed / FracScale + 1 +
+                       $urandom_range(period_fixed / FracScale, 1));
     for (int i = 0; i < int'(frames); i++) begin
       bit [8:0] data = $urandom();
       bit parity_bit;
@@ -383,11 +397,440 @@ module lvt_xcheck;
     test.run_model();
   endfunction
 
+  // I2C CASE
+  // One bit takes a period P from SCL falling: SDA changes at P/4, SCL rises
+  // at P/2 and falls at P. START and a repeated START drop SDA while SCL is
+  // high, STOP raises it.
+  class i2c_writer;
+    xcheck_stream stream;
+    real period;
+    real time_now;
+    string tokens;
+
+    function new(xcheck_stream stream, real period);
+      this.stream = stream;
+      this.period = period;
+      tokens = "";
+    endfunction
+
+    function void at(real offset, int unsigned line, bit value);
+      stream.run_to(longint'($floor(time_now + offset)));
+      stream.set(line, value);
+    endfunction
+
+    function void token(string text);
+      tokens = (tokens == "") ? text : {tokens, ",", text};
+    endfunction
+
+    function void start(bit repeated);
+      if (repeated) begin
+        at(period / 4, LineData, 1);
+        at(period / 2, LineClock, 1);
+        at(period * 3 / 4, LineData, 0);
+        at(period, LineClock, 0);
+        time_now += period;
+        token("restart");
+      end else begin
+        time_now = stream.now();
+        at(0, LineData, 0);
+        at(period / 4, LineClock, 0);
+        time_now += period / 4;
+        token("start");
+      end
+    endfunction
+
+    function void send_bit(bit value);
+      at(period / 4, LineData, value);
+      at(period / 2, LineClock, 1);
+      at(period, LineClock, 0);
+      time_now += period;
+    endfunction
+
+    function void send_byte(bit [7:0] value, bit ack);
+      for (int j = 7; j >= 0; j--) send_bit(value[j]);
+      send_bit(ack);
+    endfunction
+
+    function void stop();
+      at(period / 4, LineData, 0);
+      at(period / 2, LineClock, 1);
+      at(period * 3 / 4, LineData, 1);
+      time_now += period * 3 / 4;
+      stream.run_to(longint'($floor(time_now)));
+      token("stop");
+    endfunction
+  endclass
+
+  function automatic bit draw_ack(ref string flags);
+    if ($urandom_range(99, 0) < NackPercent) begin
+      if (flags == "-") flags = "nack";
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void i2c_case(string name, string out_dir, int unsigned frames);
+    xcheck_case test = new(name, out_dir);
+    real period = 12.0 + draw_period();
+    i2c_writer writer;
+
+    test.line_used[LineClock] = 1;
+    test.line_used[LineData] = 1;
+    test.regs[RegSlotProto] = PROTO_I2C;
+    test.pick_channels();
+    test.header = $sformatf("proto i2c period %0.3f", period);
+
+    test.stream.set(LineClock, 1);
+    test.stream.set(LineData, 1);
+    test.stream.run_to(LeadWords * test.build.spc + $urandom_range(int'(period), 1));
+    for (int i = 0; i < int'(frames); i++) begin
+      bit ten_bit = $urandom_range(99, 0) < TenBitPercent;
+      bit read = $urandom_range(99, 0) < ReadPercent;
+      bit [9:0] address = $urandom();
+      int unsigned bytes = $urandom_range(4, 0);
+      longint start;
+      string flags = "-";
+      bit ack;
+
+      writer = new(test.stream, period);
+      start = test.stream.now();
+      writer.start(0);
+      if (ten_bit) begin
+        // write the full address, then a repeated START and the prefix only for a read
+        ack = draw_ack(flags);
+        writer.send_byte({5'b11110, address[9:8], 1'b0}, ack);
+        writer.token($sformatf("ack:%0d", ack));
+        ack = draw_ack(flags);
+        writer.send_byte(address[7:0], ack);
+        writer.token($sformatf("addr:%0h:0", address));
+        writer.token($sformatf("ack:%0d", ack));
+        if (read) begin
+          writer.start(1);
+          ack = draw_ack(flags);
+          writer.send_byte({5'b11110, address[9:8], 1'b1}, ack);
+          writer.token($sformatf("addr:%0h:1", {address[9:8], 8'h00}));
+          writer.token($sformatf("ack:%0d", ack));
+        end
+      end else begin
+        // 7-bit addresses 0x78 to 0x7B are the 10-bit prefix
+        address[6:0] = $urandom_range(119, 0);
+        ack = draw_ack(flags);
+        writer.send_byte({address[6:0], read}, ack);
+        writer.token($sformatf("addr:%0h:%0d", address[6:0], read));
+        writer.token($sformatf("ack:%0d", ack));
+      end
+      for (int unsigned b = 0; b < bytes; b++) begin
+        bit [7:0] data = $urandom();
+        ack = draw_ack(flags);
+        writer.send_byte(data, ack);
+        writer.token($sformatf("data:%0h", data));
+        writer.token($sformatf("ack:%0d", ack));
+      end
+      writer.stop();
+      test.stream.run_to(test.stream.now() + longint'($floor(period * $urandom_range(4, 1))));
+      test.add_frame(i, start, test.stream.now(), period, flags, writer.tokens);
+    end
+
+    test.write_vcd();
+    test.run_model();
+  endfunction
+
+  // CAN CASE
+  class can_frame_bits;
+    bit bus[$];  // bus bits from the start of frame to the last EOF bit
+    int unsigned last_dlc_bus;  // bus index of the last DLC bit
+    int unsigned last_crc_bus;  // bus index of the last CRC bit
+    string tokens;
+
+    function void push(ref bit bits[$], input bit [31:0] value, input int unsigned count);
+      for (int i = int'(count) - 1; i >= 0; i--) bits.push_back(value[i]);
+    endfunction
+
+    function void token(string text);
+      tokens = (tokens == "") ? text : {tokens, ",", text};
+    endfunction
+
+    // Bits and tokens of one frame, with a CRC XOR crc_flip and the ACK slot
+    // value given. The CRC is computed here bit by bit, apart from the model.
+    function void build(bit extended, bit [28:0] id, bit remote, bit [3:0] dlc, bit [7:0] data[],
+                        bit [14:0] crc_flip, bit ack);
+      bit bits[$];
+      bit [14:0] crc;
+      bit feedback;
+      int unsigned run;
+      bit last;
+      int unsigned dlc_end;
+
+      bits.push_back(0);
+      if (extended) begin
+        push(bits, id[28:18], 11);
+        push(bits, 2'b11, 2);
+        push(bits, id[17:0], 18);
+        push(bits, {remote, 2'b00}, 3);
+      end else begin
+        push(bits, id[10:0], 11);
+        push(bits, {remote, 2'b00}, 3);
+      end
+      push(bits, dlc, 4);
+      dlc_end = bits.size() - 1;
+      foreach (data[i]) push(bits, data[i], 8);
+      crc = 0;
+      foreach (bits[i]) begin
+        feedback = bits[i] ^ crc[14];
+        crc = {crc[13:0], 1'b0} ^ (feedback ? 15'h4599 : 15'h0);
+      end
+      crc ^= crc_flip;
+      push(bits, crc, 15);
+
+      bus.delete();
+      run = 0;
+      foreach (bits[i]) begin
+        if (run == 5) begin
+          bus.push_back(!last);
+          last = !last;
+          run  = 1;
+        end
+        if (i == dlc_end) last_dlc_bus = bus.size();
+        if (i == bits.size() - 1) last_crc_bus = bus.size();
+        bus.push_back(bits[i]);
+        if (i != 0 && bits[i] == last) run++;
+        else run = 1;
+        last = bits[i];
+      end
+      if (run == 5) bus.push_back(!last);
+      bus.push_back(1);
+      bus.push_back(ack);
+      repeat (8) bus.push_back(1);
+
+      tokens = "sof";
+      token($sformatf("id:%0h:%0d", extended ? id : id[10:0], extended));
+      token($sformatf("rtr:%0d", remote));
+      if (extended) token("srr:1");
+      token($sformatf("dlc:%0d", dlc));
+      foreach (data[i]) token($sformatf("data:%0h", data[i]));
+      token($sformatf("crc:%0h", crc));
+      if (crc_flip != 0) begin
+        token("crc_err");
+      end else begin
+        token($sformatf("ack:%0d", ack));
+        if (ack) token("ack_err");
+        else token("eof");
+      end
+    endfunction
+  endclass
+
+  function automatic void can_case(string name, string out_dir, int unsigned frames);
+    xcheck_case test = new(name, out_dir);
+    int unsigned period_fixed;
+    int unsigned sample_fixed;
+    int unsigned sjw;
+    int unsigned sjw_max;
+    int mismatch_ppm = int'($urandom_range(2 * CanMismatchMaxPpm, 0)) - CanMismatchMaxPpm;
+    real actual;
+    can_frame_bits frame;
+
+    // sample point 60 to 80% of the bit
+    period_fixed = int'((PeriodMin + 8.0 + draw_period()) * FracScale);
+    sample_fixed = period_fixed * $urandom_range(80, 60) / 100;
+    sjw_max = period_fixed / FracScale - DecisionFloor;
+    if (sjw_max > period_fixed / FracScale / 4 + 1) sjw_max = period_fixed / FracScale / 4 + 1;
+    sjw = $urandom_range(sjw_max, 2);
+    actual = real'(period_fixed) / FracScale * (1.0 + mismatch_ppm / 1.0e6);
+
+    test.line_used[LineData] = 1;
+    test.regs[RegSlotProto] = PROTO_CAN;
+    test.regs[RegSlotPeriod] = period_fixed / FracScale;
+    test.regs[RegSlotSample] = sample_fixed / FracScale;
+    test.regs[RegSlotFrac] = (period_fixed % FracScale) | ((sample_fixed % FracScale) << 8);
+    test.regs[RegSlotSjw] = sjw;
+    test.pick_channels();
+    test.header = {
+      $sformatf(
+          "proto can period_fixed %0d sample_fixed %0d sjw %0d", period_fixed, sample_fixed, sjw
+      ),
+      $sformatf(" mismatch_ppm %0d", mismatch_ppm)
+    };
+
+    test.stream.set(LineData, 1);
+    test.stream.run_to(LeadWords * test.build.spc + $urandom_range(period_fixed / FracScale, 1));
+
+    // Frame 0 only opens the bus: the decoder needs 11 recessive bits before
+    // a start of frame, and bit recovery starts at the first falling edge.
+    for (int i = -1; i < int'(frames); i++) begin
+      bit extended = $urandom_range(99, 0) < ExtendedPercent;
+      bit remote = $urandom_range(99, 0) < RemotePercent;
+      bit [28:0] id = $urandom();
+      bit [3:0] dlc = $urandom_range(8, 0);
+      bit [7:0] data[];
+      bit [14:0] crc_flip = 0;
+      bit ack = 0;
+      int unsigned idle_bits = $urandom_range(5, 0);
+      longint start = test.stream.now();
+      string flags = (i < 0) ? "lead" : "-";
+
+      // Identifier bits 10 to 4 all recessive are not allowed. sigrok reads
+      // data bytes after a remote frame's DLC, so remote frames send DLC 0.
+      if (id[28:22] == 7'h7F) id[28] = 0;
+      if (remote) dlc = 0;
+      if (!extended && id[10:4] == 7'h7F) id[10] = 0;
+      data = new[remote ? 0 : dlc];
+      foreach (data[k]) data[k] = $urandom();
+      if (i >= 0 && $urandom_range(99, 0) < CrcErrorPercent) begin
+        crc_flip = $urandom_range(32767, 1);
+        flags = "crc_err";
+      end else if (i >= 0 && $urandom_range(99, 0) < NackPercent) begin
+        ack = 1;
+        flags = "ack_err";
+      end
+      frame = new();
+      frame.build(extended, id, remote, dlc, data, crc_flip, ack);
+
+      // a stuff bit after the DLC sent with the wrong value
+      if (i >= 0 && flags == "-" && $urandom_range(99, 0) < StuffErrorPercent) begin
+        for (int k = frame.last_dlc_bus + 6; k <= frame.last_crc_bus; k++) begin
+          if (frame.bus[k] != frame.bus[k-1] && frame.bus[k-1] == frame.bus[k-5] &&
+              frame.bus[k-1] == frame.bus[k-2] && frame.bus[k-1] == frame.bus[k-3] &&
+              frame.bus[k-1] == frame.bus[k-4] && frame.bus[k-6] != frame.bus[k-1]) begin
+            frame.bus[k] = frame.bus[k-1];
+            flags = $sformatf("stuff_err@%0d", start + longint'($floor(actual * k)));
+            frame.tokens = "";
+            break;
+          end
+        end
+        if (flags != "-") begin
+          frame.tokens = "sof";
+          frame.token($sformatf("id:%0h:%0d", extended ? id : id[10:0], extended));
+          frame.token($sformatf("rtr:%0d", remote));
+          if (extended) frame.token("srr:1");
+          frame.token($sformatf("dlc:%0d", dlc));
+          frame.token("stuff_err");
+          idle_bits = CanErrorIdleBits;
+        end
+      end
+
+      foreach (frame.bus[k]) begin
+        test.stream.set(LineData, frame.bus[k]);
+        test.stream.run_to(start + longint'($floor(actual * (k + 1))));
+      end
+      test.stream.set(LineData, 1);
+      test.stream.run_to(start + longint'($floor(actual * (frame.bus.size() + 3 + idle_bits))));
+      test.add_frame(i + 1, start, test.stream.now(), actual, flags, frame.tokens);
+    end
+
+    test.write_vcd();
+    test.run_model();
+  endfunction
+
+  // LIN CASE
+  function automatic bit [7:0] lin_pid(bit [5:0] id);
+    bit p0 = id[0] ^ id[1] ^ id[2] ^ id[4];
+    bit p1 = !(id[1] ^ id[3] ^ id[4] ^ id[5]);
+    return {p1, p0, id};
+  endfunction
+
+  function automatic void lin_case(string name, string out_dir, int unsigned frames);
+    xcheck_case test = new(name, out_dir);
+    int unsigned period_fixed;
+    int unsigned sample_fixed;
+    int unsigned sjw;
+    int unsigned sjw_max;
+    bit enhanced = $urandom_range(1, 0);
+    int mismatch_ppm = int'($urandom_range(2 * MismatchMaxPpm, 0)) - MismatchMaxPpm;
+    real actual;
+
+    period_fixed = int'(draw_period() * FracScale);
+    sample_fixed = period_fixed * $urandom_range(60, 40) / 100;
+    sjw_max = period_fixed / FracScale - DecisionFloor;
+    if (sjw_max > period_fixed / FracScale / 8 + 1) sjw_max = period_fixed / FracScale / 8 + 1;
+    sjw = $urandom_range(sjw_max, 1);
+    actual = real'(period_fixed) / FracScale * (1.0 + mismatch_ppm / 1.0e6);
+
+    test.line_used[LineData] = 1;
+    test.regs[RegSlotProto] = PROTO_LIN;
+    test.regs[RegSlotPeriod] = period_fixed / FracScale;
+    test.regs[RegSlotSample] = sample_fixed / FracScale;
+    test.regs[RegSlotFrac] = (period_fixed % FracScale) | ((sample_fixed % FracScale) << 8);
+    test.regs[RegSlotSjw] = sjw;
+    test.regs[RegSlotExt] = enhanced;
+    test.pick_channels();
+    test.header = {
+      $sformatf(
+          "proto lin period_fixed %0d sample_fixed %0d sjw %0d", period_fixed, sample_fixed, sjw
+      ),
+      $sformatf(" enhanced %0d mismatch_ppm %0d", enhanced, mismatch_ppm)
+    };
+
+    test.stream.set(LineData, 1);
+    test.stream.run_to(LeadWords * test.build.spc + $urandom_range(period_fixed / FracScale, 1));
+    for (int i = 0; i < int'(frames); i++) begin
+      // sigrok uses the enhanced checksum for identifiers 62 and 63, classic here
+      bit [5:0] id = enhanced ? $urandom_range(61, 0) : $urandom_range(63, 0);
+      bit [7:0] pid = lin_pid(id);
+      int unsigned count = (id < 32) ? 2 : (id < 48) ? 4 : 8;
+      bit [7:0] bytes[$];
+      int unsigned sum;
+      bit [7:0] checksum;
+      longint start = test.stream.now();
+      longint byte_start;
+      string flags = "-";
+      string tokens;
+
+      if ($urandom_range(99, 0) < PidErrorPercent) begin
+        pid[6+$urandom_range(1, 0)] ^= 1;
+        flags = "parity_err";
+      end
+      sum = (enhanced && id < 60) ? pid : 0;
+      tokens = $sformatf("break,sync:55,pid:%0h", pid);
+      if (flags != "-") tokens = {tokens, ",parity_err"};
+      bytes.push_back(8'h55);
+      bytes.push_back(pid);
+      for (int unsigned k = 0; k < count; k++) begin
+        bit [7:0] data = $urandom();
+        bytes.push_back(data);
+        sum += data;
+        if (sum > 255) sum -= 255;
+        tokens = {tokens, $sformatf(",data:%0h", data)};
+      end
+      checksum = ~sum;
+      if ($urandom_range(99, 0) < ChecksumErrorPercent) begin
+        checksum ^= $urandom_range(255, 1);
+        flags = (flags == "-") ? "checksum_err" : {flags, ",checksum_err"};
+      end
+      bytes.push_back(checksum);
+      tokens = {tokens, $sformatf(",checksum:%0h", checksum)};
+      if (flags != "-" && flags != "parity_err") tokens = {tokens, ",checksum_err"};
+
+      // break of 14 to 16 bits and a delimiter of 1 or 2 bits
+      test.stream.set(LineData, 0);
+      test.stream.run_to(start + longint'($floor(actual * $urandom_range(16, 14))));
+      test.stream.set(LineData, 1);
+      test.stream.run_to(test.stream.now() + longint'($floor(actual * $urandom_range(2, 1))));
+      foreach (bytes[b]) begin
+        byte_start = test.stream.now();
+        for (int j = 0; j < 10; j++) begin
+          test.stream.set(LineData, (j == 0) ? 1'b0 : (j == 9) ? 1'b1 : bytes[b][j-1]);
+          test.stream.run_to(byte_start + longint'($floor(actual * (j + 1))));
+        end
+        if ($urandom_range(1, 0)) test.stream.run_to(test.stream.now() + longint'($floor(actual)));
+      end
+      test.stream.run_to(test.stream.now() + longint'($floor(actual * $urandom_range(6, 2))));
+      test.add_frame(i, start, test.stream.now(), actual, flags, tokens);
+    end
+    // sigrok closes the last frame after two idle bytes
+    test.stream.run_to(test.stream.now() + longint'($floor(actual * 30)));
+
+    test.write_vcd();
+    test.run_model();
+  endfunction
+
   // MAIN
   initial begin
     string out_dir;
     int unsigned uart_cases;
     int unsigned spi_cases;
+    int unsigned i2c_cases;
+    int unsigned can_cases;
+    int unsigned lin_cases;
     int unsigned frames;
     int unsigned seed;
     int manifest;
@@ -396,6 +839,9 @@ module lvt_xcheck;
     if (!$value$plusargs("OUT=%s", out_dir)) out_dir = ".";
     if (!$value$plusargs("UART_CASES=%d", uart_cases)) uart_cases = 40;
     if (!$value$plusargs("SPI_CASES=%d", spi_cases)) spi_cases = 40;
+    if (!$value$plusargs("I2C_CASES=%d", i2c_cases)) i2c_cases = 40;
+    if (!$value$plusargs("CAN_CASES=%d", can_cases)) can_cases = 40;
+    if (!$value$plusargs("LIN_CASES=%d", lin_cases)) lin_cases = 40;
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 8;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     process::self().srandom(seed);
@@ -412,9 +858,24 @@ module lvt_xcheck;
       spi_case(name, out_dir, frames);
       $fwrite(manifest, "%s %0d\n", name, frames);
     end
+    for (int unsigned i = 0; i < i2c_cases; i++) begin
+      name = $sformatf("i2c_%03d", i);
+      i2c_case(name, out_dir, frames);
+      $fwrite(manifest, "%s %0d\n", name, frames);
+    end
+    for (int unsigned i = 0; i < can_cases; i++) begin
+      name = $sformatf("can_%03d", i);
+      can_case(name, out_dir, frames);
+      $fwrite(manifest, "%s %0d\n", name, frames);
+    end
+    for (int unsigned i = 0; i < lin_cases; i++) begin
+      name = $sformatf("lin_%03d", i);
+      lin_case(name, out_dir, frames);
+      $fwrite(manifest, "%s %0d\n", name, frames);
+    end
     $fclose(manifest);
-    $display("xcheck: %0d UART and %0d SPI cases of %0d frames written, seed %0d", uart_cases,
-             spi_cases, frames, seed);
+    $display("xcheck: %0d UART, %0d SPI, %0d I2C, %0d CAN and %0d LIN cases of %0d frames, seed %0d",
+             uart_cases, spi_cases, i2c_cases, can_cases, lin_cases, frames, seed);
     $finish;
   end
 
