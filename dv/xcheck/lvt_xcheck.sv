@@ -625,7 +625,11 @@ module lvt_xcheck;
     int unsigned sample_fixed;
     int unsigned sjw;
     int unsigned sjw_max;
-    int mismatch_ppm = int'($urandom_range(2 * CanMismatchMaxPpm, 0)) - CanMismatchMaxPpm;
+    int mismatch_ppm;
+    real bit_time;
+    real phase2;
+    real tolerance;
+    int unsigned tolerance_ppm;
     real actual;
     can_frame_bits frame;
 
@@ -635,7 +639,18 @@ module lvt_xcheck;
     sjw_max = period_fixed / FracScale - DecisionFloor;
     if (sjw_max > period_fixed / FracScale / 4 + 1) sjw_max = period_fixed / FracScale / 4 + 1;
     sjw = $urandom_range(sjw_max, 2);
-    actual = real'(period_fixed) / FracScale * (1.0 + mismatch_ppm / 1.0e6);
+
+    // The oscillator tolerance of CAN: an SJW resync must catch up the drift
+    // of 10 bits without an edge, and phase segment 2 the drift of 13 bits.
+    bit_time = real'(period_fixed) / FracScale;
+    phase2 = real'(period_fixed - sample_fixed) / FracScale;
+    tolerance = sjw / (20.0 * bit_time);
+    if (phase2 / (2.0 * (13.0 * bit_time - phase2)) < tolerance)
+      tolerance = phase2 / (2.0 * (13.0 * bit_time - phase2));
+    tolerance_ppm = int'(tolerance * 1.0e6);
+    if (tolerance_ppm > CanMismatchMaxPpm) tolerance_ppm = CanMismatchMaxPpm;
+    mismatch_ppm = int'($urandom_range(2 * tolerance_ppm, 0)) - int'(tolerance_ppm);
+    actual = bit_time * (1.0 + mismatch_ppm / 1.0e6);
 
     test.line_used[LineData] = 1;
     test.regs[RegSlotProto] = PROTO_CAN;
