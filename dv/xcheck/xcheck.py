@@ -18,7 +18,9 @@ JOBS = 2
 # of a model field against the start and end sample of sigrok's annotation)
 # may differ by the bit period of the frame plus 2 samples, because sigrok
 # places its samples by its own timing and its annotation boundaries are not
-# the model's decision samples.
+# the model's decision samples. A LIN break and a LIN error are single
+# samples in the model, which must lie inside sigrok's annotation widened by
+# the same amount.
 SLACK_SAMPLES = 2
 
 UART_PARITY = {0: "none", 1: "even", 2: "odd", 3: "one", 4: "zero"}
@@ -499,7 +501,9 @@ def main():
     # a decoder that sigrok-cli does not list fails every case that needs it
     listing = subprocess.run(["sigrok-cli", "-L"], capture_output=True, text=True,
                              timeout=TIMEOUT_SECONDS).stdout
-    decoders = {line.split()[0] for line in listing.splitlines() if line.startswith("  ")}
+    section = listing.split("Supported protocol decoders:")[-1] if \
+        "Supported protocol decoders:" in listing else ""
+    decoders = {line.split()[0] for line in section.splitlines() if line.startswith("  ")}
     missing = [proto for proto in PROTOCOLS if proto not in decoders]
 
     print(f"tolerance: values exact, positions within the bit period + {SLACK_SAMPLES} samples")
