@@ -16,17 +16,61 @@ and on fixed seeds.
 Model
 -----
 
-``dv/model/test/run.sh`` checks the model against hand-worked cases (a UART
-byte with a known record timestamp, SPI words, a two-state sequence, time
-holdoff with a match on the re-arm sample, event holdoff of 1, refused
-commits, the decision floor after a false start, status in holdoff and done)
-and against generated frames.
+``dv/model/test/run.sh`` checks the model against hand-worked cases and
+against generated frames. It builds and runs in under a minute. The cases
+are:
 
-``make xcheck`` writes random UART and SPI streams as VCD, decodes them with
-sigrok-cli's ``uart`` and ``spi`` decoders, and compares every byte or word
-with the model's field log. Values must match exactly. Positions may differ by
-at most the frame's bit period plus 2 samples, because sigrok places its
-annotations by its own timing.
+- UART bytes with known record timestamps in both builds, edges at word
+  boundaries, inverted lines, resync and SJW clamps, the decision floor, the
+  glitch filter, parity errors and breaks, and the floor after a false start.
+- The idle wait after a restart: a start edge exactly ``floor(F * T)`` high
+  samples after the commit or the last rising edge starts a frame, and one
+  sample earlier does not. A false start does not end the wait.
+- SPI words, ranges, CS cut mid-word and bit-rate errors.
+- CAN standard (0x123) and extended (0x1ABCDE12) frames with their CRC-15
+  worked out by polynomial division in the test, a stuff bit right after the
+  last identifier bit, a stuff error in a data byte and a CRC error.
+- LIN frames with classic and enhanced checksums, and each LIN error (sync,
+  parity, checksum, stop bit).
+- I2C 7-bit and 10-bit addresses, a 10-bit read after a repeated START, a
+  repeated START inside an address, and a STOP after an acknowledged byte.
+- Comparator formats: a standard identifier reports at the IDE lane, an
+  extended one at its last bit, and each format yields nothing on a frame of
+  the other. A 7-bit address decides no earlier than its fifth bit.
+- Sequencer, holdoff, counters, timers, refused commits and status.
+
+``make xcheck`` writes random streams of all five protocols as VCD, decodes
+them with sigrok-cli's ``uart``, ``spi``, ``i2c``, ``can`` and ``lin``
+decoders, and compares them with the model's field log. Each frame is also
+compared with what the generator meant to send. The streams carry injected
+errors: UART parity and framing errors, SPI words cut by CS, I2C NACKs, CAN
+CRC errors, stuff errors and NACKed frames, and LIN parity and checksum
+errors. sigrok annotates NACKs and LIN errors, and those are compared with
+it. sigrok's ``can`` decoder checks neither the CRC nor stuffing, so CAN
+errors are compared with the stream only, and after a stuff error only the
+fields before the DLC's end are compared.
+
+The default run (seed 1, 40 cases of 8 frames per protocol) compares 320
+frames of each protocol. A missing sigrok-cli, a decoder that sigrok-cli does
+not list, or an annotation that the script cannot read fails the run.
+
+Cross-check tolerance
+  Values must match exactly. The first and last sample of a model field may
+  differ from the start and end of sigrok's annotation by the frame's bit
+  period plus 2 samples, because sigrok places its annotations by its own
+  bit timing and not at the model's decision samples. A LIN break and a LIN
+  error are one sample in the model, which must fall inside sigrok's
+  annotation widened by the same amount. CAN RTR and SRR are compared by
+  value only, since the specification reports them on a later lane than the
+  bit that sigrok marks.
+
+The generator keeps a few streams inside what sigrok decodes. CAN rate
+mismatch stays within the oscillator tolerance of the drawn SJW and sample
+point (at most 1%), remote frames carry DLC 0, and enhanced LIN checksums
+avoid identifiers 62 and 63, which sigrok checks as enhanced. Each CAN case
+starts with a frame that only opens the bus, because after a commit the
+decoder needs 11 recessive decisions before a start of frame and bit
+recovery only starts at the first falling edge.
 
 Top level
 ---------
