@@ -1511,7 +1511,75 @@ module lvt_model_test;
       check_entry(name, entries, 8, CAN_CRC_ERR, 0, 1, can_field_bit(49), can_field_bit(49));
     endtask
 
-    // LIN FRAMES
+    // The tail of can_bus is CRC delimiter, ACK slot, ACK delimiter, 7 EOF
+  // bits and 3 intermission bits.
+  function automatic int unsigned can_tail(int unsigned bit_index);
+    return can_bus.size() - 13 + bit_index;
+  endfunction
+
+  // A dominant CRC delimiter is a form error with an abort, and a recessive
+  // ACK slot an ACK error on the ACK lane. Neither frame reaches its EOF.
+  task automatic can_form_and_ack(bit form);
+    string name = form ? "can form error" : "can ack error";
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    bit [7:0] data[] = '{'h11, 'h22};
+    int unsigned bad;
+    void'(can_frame(0, 'h123, 2, data, 0));
+    bad = can_tail(form ? 0 : 1);
+    can_bus[bad] = !can_bus[bad];
+    can_setup();
+    commit_ok(name, model);
+    model.log_fields(1);
+    can_wave();
+    push_words(model, 0, (CanStart + 16 * can_bus.size()) / 16 + 2, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: %0d entries (got %0d)", name, form ? 9 : 10, entries.size()),
+          entries.size() == (form ? 9 : 10));
+    if (form) begin
+      check_entry(name, entries, 8, CAN_FORM_ERR, 0, 1, can_decision(bad), can_decision(bad));
+    end else begin
+      check_entry(name, entries, 8, CAN_ACK, 0, 1, can_decision(bad), can_decision(bad));
+      check_entry(name, entries, 9, CAN_ACK_ERR, 0, 1, can_decision(bad), can_decision(bad));
+    end
+  endtask
+
+  // Frame 0x123 and then frame 0x456 after its ACK delimiter, EOF and gap
+  // intermission bits. After a good frame 9 recessive decisions are enough,
+  // so a start of frame in the second intermission bit (gap 1) counts and one
+  // in the first (gap 0) does not. After a NACKed frame the count restarts
+  // at 0 and needs 11, which gap 1 (9 decisions) does not reach.
+  task automatic can_back_to_back(bit nack_first, int unsigned gap, bit decoded);
+    string name = $sformatf("can back to back nack %0d gap %0d", nack_first, gap);
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    bit [7:0] first_data[] = '{'h11, 'h22};
+    bit [7:0] second_data[] = '{'h33};
+    bit joined[$];
+    int unsigned offset;
+    void'(can_frame(0, 'h123, 2, first_data, 0));
+    if (nack_first) can_bus[can_tail(1)] = 1;
+    for (int unsigned k = 0; k < can_tail(10) + gap; k++) joined.push_back(can_bus[k]);
+    offset = joined.size();
+    void'(can_frame(0, 'h456, 1, second_data, 0));
+    foreach (can_bus[k]) joined.push_back(can_bus[k]);
+    can_bus = joined;
+    can_setup();
+    regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, CAN_ID, 1, 0);
+    regs[RegCmpA] = 'h456;
+    regs[RegCmpB] = 'h7FF;
+    condition(0, 0, 'b1);
+    regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+    commit_ok(name, model);
+    can_wave();
+    push_words(model, 0, (CanStart + 16 * can_bus.size()) / 16 + 2, 16);
+    check($sformatf("%s: %0d records (got %0d)", name, decoded, model.records.size()),
+          model.records.size() == decoded);
+    if (decoded) check_record(name, model, 0, can_decision(offset + can_index[13]), 0, 0, CAN_ID,
+                              16);
+  endtask
+
+  // LIN FRAMES
     // T = 16, SP = 8. A break of 14 bits from 100 ends at 324, a one-bit
     // delimiter follows, and byte i starts at 340 + 160 i. Its data bit j is
     // decided at 364 + 160 i + 16 j and its stop bit at 492 + 160 i.
@@ -1581,7 +1649,30 @@ module lvt_model_test;
       end
     endtask
 
-    // I2C TRANSFERS
+    // A low period of exactly 13 T (208 samples) ends in a break, one sample
+  // less does not. A low period that began before the commit is not measured.
+  task automatic lin_break_length(int unsigned low, bit before_commit, bit expected);
+    string name = $sformatf("lin break of %0d samples%s", low,
+                            before_commit ? " across the commit" : "");
+    lvt_model model = new(large_build);
+    lvt_model_field_t entries[$];
+    regs.delete();
+    regs[RegSlotProto] = PROTO_LIN;
+    regs[RegSlotPeriod] = 16;
+    regs[RegSlotSample] = 8;
+    clear_wave('1);
+    set_level(0, 100, low, 0);
+    if (before_commit) push_words(model, 0, 7, 16);
+    commit_ok(name, model);
+    model.log_fields(1);
+    push_words(model, before_commit ? 7 : 0, before_commit ? 33 : 40, 16);
+    model.take_field_log(0, entries);
+    check($sformatf("%s: %0d entries (got %0d)", name, expected, entries.size()),
+          entries.size() == expected);
+    if (expected) check_entry(name, entries, 0, LIN_BREAK, 0, 1, 100 + low, 100 + low);
+  endtask
+
+  // I2C TRANSFERS
     // SCL on channel 0 and SDA on channel 1, both idle high. Both lines rise
     // at sample 0 from the reset level of the filter, which is a STOP. A bit takes 40
     // samples from i2c_time: SDA changes at +5, SCL rises at +20 and falls at
@@ -1760,6 +1851,36 @@ module lvt_model_test;
       check_entry(name, entries, 3, I2C_ADDR, 0, 'h50, 310, 550);
     endtask
 
+    // SCL falls at 150 and again at 154, under the floor of 6. The second
+    // bit is dropped with BITRATE_ERR, which closes the transfer, so the
+    // rest of the address byte is ignored until the next START at 600.
+    task automatic i2c_bit_rate();
+      string name = "i2c bit-rate error";
+      lvt_model model = new(large_build);
+      lvt_model_field_t entries[$];
+      i2c_setup();
+      commit_ok(name, model);
+      model.log_fields(1);
+      clear_wave('1);
+      i2c_start(100);
+      i2c_bit(1);
+      line_from(0, 152, 1);
+      line_from(0, 154, 0);
+      i2c_time = 154;
+      for (int j = 0; j < 6; j++) i2c_bit(0);
+      i2c_stop();
+      i2c_start(600);
+      i2c_byte('hA0, 0);
+      i2c_stop();
+      push_words(model, 0, 70, 16);
+      model.take_field_log(0, entries);
+      check($sformatf("%s: 9 entries (got %0d)", name, entries.size()), entries.size() == 9);
+      check_entry(name, entries, 2, BITRATE_ERR, 0, 1, 154, 154);
+      check_entry(name, entries, 3, I2C_STOP, 0, 1, 424, 424);
+      check_entry(name, entries, 4, I2C_START, 0, 1, 600, 600);
+      check_entry(name, entries, 5, I2C_ADDR, 0, 'h50, 650, 890);
+    endtask
+
     task automatic run();
       uart_equal(large_build, "uart equal large", 292, 0, 0);
       uart_equal(small_build, "uart equal small", 292, 0, 0);
@@ -1815,6 +1936,12 @@ module lvt_model_test;
       can_stuff_after_id();
       can_stuff_error();
       can_crc_error();
+      can_form_and_ack(1);
+      can_form_and_ack(0);
+      can_back_to_back(0, 1, 1);
+      can_back_to_back(0, 0, 0);
+      can_back_to_back(1, 1, 0);
+      can_back_to_back(1, 3, 1);
       lin_frame(0, 'hEE, 'h55, 'h50, 9, FIELD_NONE, 0, 6);
       lin_frame(1, 'h9E, 'h55, 'h50, 9, FIELD_NONE, 0, 6);
       lin_frame(0, 'h9E, 'h55, 'h50, 9, LIN_CHECKSUM_ERR, lin_bit(4, 7), 7);
@@ -1822,9 +1949,13 @@ module lvt_model_test;
       lin_frame(0, 'hEE, 'h54, 'h50, 9, LIN_SYNC_ERR, lin_bit(0, 7), 3);
       lin_frame(0, 'hEE, 'h55, 'h10, 9, LIN_PARITY_ERR, lin_bit(1, 7), 7);
       lin_frame(0, 'hEE, 'h55, 'h50, 2, LIN_FRAME_ERR, lin_bit(2, 7) + 16, 5);
+      lin_break_length(208, 0, 1);
+      lin_break_length(207, 0, 0);
+      lin_break_length(300, 1, 0);
       i2c_seven_bit();
       i2c_ten_bit();
       i2c_restart_in_address();
+      i2c_bit_rate();
       uart_random(300);
       spi_random(300);
       $display("%0d passed, %0d failed", passed, failed);
