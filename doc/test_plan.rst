@@ -29,11 +29,15 @@ are:
 - SPI words, ranges, CS cut mid-word and bit-rate errors.
 - CAN standard (0x123) and extended (0x1ABCDE12) frames with their CRC-15
   worked out by polynomial division in the test, a stuff bit right after the
-  last identifier bit, a stuff error in a data byte and a CRC error.
-- LIN frames with classic and enhanced checksums, and each LIN error (sync,
-  parity, checksum, stop bit).
+  last identifier bit, a stuff error in a data byte, CRC, form and ACK
+  errors, and back-to-back frames that test the 9 and 11 recessive bits
+  before a start of frame.
+- LIN frames with classic and enhanced checksums, each LIN error (sync,
+  parity, checksum, stop bit), and breaks of 13 bits, one sample less, and
+  one that began before the commit.
 - I2C 7-bit and 10-bit addresses, a 10-bit read after a repeated START, a
-  repeated START inside an address, and a STOP after an acknowledged byte.
+  repeated START inside an address, a STOP after an acknowledged byte, and a
+  bit-rate error that closes the transfer.
 - Comparator formats: a standard identifier reports at the IDE lane, an
   extended one at its last bit, and each format yields nothing on a frame of
   the other. A 7-bit address decides no earlier than its fifth bit.
