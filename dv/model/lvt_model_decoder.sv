@@ -197,3 +197,51 @@ class lvt_model_spi;
   endfunction
 
 endclass
+
+
+// FIELD-EVENT HELPERS
+class lvt_model_lanes;
+
+  static function fe_lane_t field_bit(field_id_e field, int unsigned occurrence, bit value,
+                                      int unsigned weight, int unsigned width, bit first, bit last,
+                                      bit msb_first, int unsigned pos);
+    fe_lane_t lane;
+    lane = '0;
+    lane.valid = 1;
+    lane.field = field;
+    lane.occurrence = OccW'((occurrence > 15) ? 15 : occurrence);
+    lane.value = value;
+    lane.weight = WeightW'(weight);
+    lane.width_m1 = WeightW'(width - 1);
+    lane.first = first;
+    lane.last = last;
+    lane.msb_first = msb_first;
+    lane.pos = PosW'(pos);
+    return lane;
+  endfunction
+
+  static function fe_lane_t empty(int unsigned pos);
+    fe_lane_t lane;
+    lane = '0;
+    lane.pos = PosW'(pos);
+    return lane;
+  endfunction
+
+  static function fe_marker_t marker(bit frame_start, bit abort, field_id_e field,
+                                     int unsigned pos);
+    fe_marker_t result;
+    result = '0;
+    result.valid = 1;
+    result.frame_start = frame_start;
+    result.abort = abort;
+    result.field = field;
+    result.pos = PosW'(pos);
+    return result;
+  endfunction
+
+  // lanes that carry nothing are dropped
+  static function void push(ref fe_lane_t lanes[$], input fe_lane_t lane);
+    if (lane.valid || lane.err_valid) lanes.push_back(lane);
+  endfunction
+
+endclass
