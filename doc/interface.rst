@@ -204,12 +204,15 @@ LIN
   measured. Decisions during a break follow the UART rules unchanged.
 
 CAN
-  CAN hard-syncs on the first falling (recessive-to-dominant) edge after a
-  restart, and later on a falling edge that follows at least 9 consecutive
-  recessive (1) decisions. All other falling edges in a resync window are
-  resync edges. Rising edges never resync. Decisions then continue bit after
-  bit without end, since bit recovery knows no frame length. The first
-  decision after a hard sync carries the frame-start flag.
+  After a restart, CAN bit recovery starts a bit at the first sample of the
+  restart word (``B0`` is that sample, with no frame-start flag) and then
+  decides bit after bit without end, since bit recovery knows no frame
+  length. An idle bus therefore gives recessive decisions, which the decoder
+  counts before its first start of frame. A falling (recessive-to-dominant)
+  edge that follows at least 9 consecutive recessive (1) decisions is a hard
+  sync, and the first decision after it carries the frame-start flag. All
+  other falling edges in a resync window are resync edges. Rising edges never
+  resync.
 
 Synchronous modes (SPI, I2C)
   - SPI. The select line is active when its level equals the CS polarity. CS
