@@ -10,8 +10,12 @@ module lvt_dec_async
     input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                            enable_i,
+    input  logic                            restart_i,
     input  slot_cfg_t                       cfg_i,
+    // Only the valid bit is used, because the slot controller gives the restart.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  word_tag_t                       tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  decision_t  [DECISION_LANES-1:0] decision_i,
     input  marker_t    [    NumMarkers-1:0] marker_i,
     output fe_lane_t   [DECISION_LANES-1:0] lane_o,
@@ -20,21 +24,10 @@ module lvt_dec_async
 
   `include "lvt_assert.svh"
 
-  // EPOCH TRACKING
-  // The epoch is followed while the decoder is disabled as well, so that an idle
-  // decoder still restarts at a commit and never resumes a stale frame.
-  logic [EpochW-1:0] epoch_q;
-  logic              restart;
+  // RESTART
+  logic restart;
 
-  assign restart = tag_i.epoch != epoch_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q <= '0;
-    end else begin
-      epoch_q <= tag_i.epoch;
-    end
-  end
+  assign restart = restart_i;
 
   // INPUT GATING
   decision_t [DECISION_LANES-1:0] decision;

@@ -10,11 +10,15 @@ module lvt_dec_sync
     input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                            enable_i,
+    input  logic                            restart_i,
     // Each decoder reads only the settings of its own protocol.
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_cfg_t                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Only the valid bit is used, because the slot controller gives the restart.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  word_tag_t                       tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  decision_t  [DECISION_LANES-1:0] decision_i,
     input  marker_t    [    NumMarkers-1:0] marker_i,
     output fe_lane_t   [DECISION_LANES-1:0] lane_o,
@@ -35,14 +39,12 @@ module lvt_dec_sync
   spi_state_t              state_d;
   spi_state_t              state_q;
 
-  // EPOCH TRACKING
-  // Followed while disabled too, so that an idle decoder restarts at a commit.
-  logic       [EpochW-1:0] epoch_q;
+  // RESTART
   logic                    restart;
   logic                    active;
   logic                    spi_on;
 
-  assign restart = tag_i.epoch != epoch_q;
+  assign restart = restart_i;
   assign spi_on  = cfg_i.proto == PROTO_SPI;
   assign active  = enable_i && spi_on && tag_i.valid;
 
@@ -206,10 +208,8 @@ module lvt_dec_sync
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q <= '0;
       state_q <= '0;
     end else begin
-      epoch_q <= tag_i.epoch;
       if (active || restart) begin
         state_q <= state_d;
       end

@@ -10,7 +10,8 @@ module lvt_slot
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                     enable_i,
+    input  logic                                     enable_i,   // for the word on level_i
+    input  logic                                     restart_i,  // for the word on level_i
     input  slot_cfg_t                                cfg_i,
     input  word_tag_t                                tag_i,
     input  logic       [      NumLines-1:0][SPC-1:0] level_i,
@@ -43,6 +44,27 @@ module lvt_slot
       .marker_o  (marker)
   );
 
+  // CONTROL AT THE DECODER STAGE
+  // Bit recovery holds a word for two clocks, so the decoders take the slot
+  // controller's enable and restart two clocks late.
+  logic [1:0] enable_pipe_q;
+  logic [1:0] restart_pipe_q;
+  logic       decoder_enable;
+  logic       decoder_restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_pipe_q  <= '0;
+      restart_pipe_q <= '0;
+    end else begin
+      enable_pipe_q  <= {enable_pipe_q[0], enable_i};
+      restart_pipe_q <= {restart_pipe_q[0], restart_i};
+    end
+  end
+
+  assign decoder_enable  = enable_pipe_q[1];
+  assign decoder_restart = restart_pipe_q[1];
+
   // DECODERS
   logic                            sync_proto;
   logic                            async_proto;
@@ -55,8 +77,8 @@ module lvt_slot
 
   assign sync_proto   = cfg_i.proto inside {PROTO_SPI, PROTO_I2C};
   assign async_proto  = cfg_i.proto inside {PROTO_UART, PROTO_LIN, PROTO_CAN};
-  assign sync_enable  = enable_i && sync_proto;
-  assign async_enable = enable_i && async_proto;
+  assign sync_enable  = decoder_enable && sync_proto;
+  assign async_enable = decoder_enable && async_proto;
 
   lvt_dec_async #(
       .DECISION_LANES(DECISION_LANES)
@@ -64,6 +86,7 @@ module lvt_slot
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .enable_i  (async_enable),
+      .restart_i (decoder_restart && async_proto),
       .cfg_i     (cfg_i),
       .tag_i     (bit_tag),
       .decision_i(decision),
@@ -78,6 +101,7 @@ module lvt_slot
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .enable_i  (sync_enable),
+      .restart_i (decoder_restart && sync_proto),
       .cfg_i     (cfg_i),
       .tag_i     (bit_tag),
       .decision_i(decision),
@@ -118,6 +142,6 @@ module lvt_slot
 
   // ASSERTIONS
   `LVT_ASSERT(OneDecoder_A, !(sync_enable && async_enable))
-  `LVT_ASSERT(IdleQuiet_A, !enable_i |-> lane == '0 && fe_marker == '0)
+  `LVT_ASSERT(IdleQuiet_A, !decoder_enable |-> lane == '0 && fe_marker == '0)
 
 endmodule

@@ -86,10 +86,7 @@ module lvt_top
   logic                                                  rearm_valid;
   logic                                                  single_trigger;
   logic         [     NUM_SLOTS-1:0]                     slot_enable;
-  // The slot restart reaches the slots and the tree once their ports are in.
-  // verilator lint_off UNUSEDSIGNAL
   logic         [     NUM_SLOTS-1:0]                     slot_restart;
-  // verilator lint_on UNUSEDSIGNAL
   logic         [     NUM_SLOTS-1:0]                     slot_run;
 
   lvt_regs #(
@@ -181,6 +178,7 @@ module lvt_top
         .clk_i      (clk_i),
         .rst_ni     (rst_n),
         .enable_i   (slot_enable[s]),
+        .restart_i  (slot_restart[s]),
         .cfg_i      (slot_cfg[s]),
         .tag_i      (line_tag),
         .level_i    (line_level[s]),

@@ -30,12 +30,25 @@ module tb_dec
   fe_lane_t   [DECISION_LANES-1:0] sync_lane_q;
   fe_marker_t [    NumMarkers-1:0] sync_marker_q;
 
+  // The slot controller restarts a slot at the first word of a new epoch, so
+  // the testbench restarts the decoders at every epoch change.
+  logic [EpochW-1:0] seen_epoch_q;
+  logic              restart_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen_epoch_q <= '0;
+    else seen_epoch_q <= tag.epoch;
+  end
+
+  assign restart_word = tag.epoch != seen_epoch_q;
+
   lvt_dec_async #(
       .DECISION_LANES(DECISION_LANES)
   ) u_async (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .enable_i  (enable),
+      .restart_i (restart_word),
       .cfg_i     (cfg),
       .tag_i     (tag),
       .decision_i(decision),
@@ -63,6 +76,7 @@ module tb_dec
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .enable_i  (enable),
+      .restart_i (restart_word),
       .cfg_i     (cfg),
       .tag_i     (tag),
       .decision_i(decision),
