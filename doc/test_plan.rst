@@ -35,6 +35,22 @@ Every record is checked for its clock, timestamp, state, source and field.
 A record is due 11 clocks after the accept clock of the word that follows the
 deciding word. Records due after a commit or DISARM clock are dropped.
 
+Every STATUS read is compared in full. The arm state and sequencer state are
+those of the model after the last word whose sequencer result is in the
+output stage, which is 10 clocks after the accept clock of the following
+word, or the state set by a commit or DISARM from the clock after it. The
+slot run bits are computed in the testbench from the committed register
+image. A STATUS read follows every ARM write.
+
+Configurations are drawn by one ``randomize()`` call each, with weighted
+constraints over the whole specified range: every comparator kind, field
+and format bit on field widths of 1 to 32 bits, every branch kind, window
+and action, counter limits and event holdoff of 1 to 2^24, timers and time
+holdoff of SPC to 2^40 - 1 samples, qualifier margins to 255 and pulse
+limits to 2^32 - 1, glitch lengths and line selection. Short values are the
+common case so that limits, timeouts and re-arms are reached, and the top of
+each range appears in a few percent of the draws.
+
 Each test runs in both builds on a fixed seed from ``dv/tests/tests.list``.
 
 =====================  ========================================================================
@@ -53,8 +69,10 @@ late_bubble            bubbles of 1 to 3 clocks after deciding edges at position
 commit_armed           commits while armed with matching traffic in flight
 arm_in_flight          ARM from disarmed and from done with matching traffic in flight
 disarm_arm             DISARM and ARM two cycles apart
-reset_traffic          reset in mid-traffic, ``pready_o`` and ``trigger_o`` low in reset,
-                       ``sample_ready_o`` after it, an APB access in the first cycle after reset
+reset_traffic          reset in mid-traffic with a shadow write in flight, ``pready_o`` and
+                       ``trigger_o`` low in reset, a read whose access phase completes in the
+                       first clock with ``pready_o`` high, and a valid word accepted in the
+                       first clock with ``sample_ready_o`` high
 holdoff_min            holdoff of SPC samples
 seq_random             random sequences over every branch kind, windows, counters, timers,
                        time and event holdoff, single shot, and both qualifier kinds as leaves
@@ -65,7 +83,16 @@ holdoff_gap            holdoff of SPC samples with back-to-back frames at the mi
                        each protocol, no qualifying frame missed
 wide_limits            counter limit 2^24 and window 2^40-1, no early hit and the in-window
                        branch taken
+slot_wake              a commit while armed wakes an idle slot in the middle of one of its
+                       UART or SPI frames, no record comes from the cut frame, and the other
+                       slot restarts
+slot_sleep             a commit while armed sends a running slot idle in the middle of a frame,
+                       and the idle slot gives no record
 =====================  ========================================================================
+
+``dv/tests/tests_known.list`` holds tests that fail until parts now being
+built are merged, each with a line that gives the reason. It runs with
+``make -f dv/dv.mk run-list LIST=dv/tests/tests_known.list``.
 
 Every run prints its record latency, timestamp error and re-arm lateness on
 a ``METRIC`` line. ``dv/tests/tests_long.list`` (``make test-long``) has more

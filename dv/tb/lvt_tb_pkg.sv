@@ -6,12 +6,14 @@ package lvt_tb_pkg;
   localparam int unsigned WordChannels = MaxChannels;
   localparam int unsigned WordSamples = MaxSpc;
   localparam int unsigned RecordDelay = 11;  // clocks after the next accepted word
+  localparam int unsigned StatusDelay = 10;  // sequencer output stage, one clock before the port
   localparam int unsigned AcceptRing = 1024;
   localparam int unsigned FracScale = 256;
   localparam int unsigned PeriodTop = 1 << 24;
   localparam int MismatchMaxPpm = 30000;
   localparam int unsigned MessageLimit = 30;
   localparam bit [31:0] IdValue = 32'h4C56_5401;
+  localparam longint unsigned TimeMax = (64'h1 << TimeW) - 1;
 
   typedef bit [WordChannels-1:0][WordSamples-1:0] sample_word_t;
 
@@ -173,7 +175,7 @@ package lvt_tb_pkg;
         define(slot_addr(s, SlotSpi), 8, 32'h0000_0F3F);
         define(slot_addr(s, SlotExt), 0, 32'h1);
         for (int unsigned c = 0; c < NumComparators; c++) begin
-          define(cmp_addr(s, c, CmpCtrl), 0, 32'h00F1_3F07);
+          define(cmp_addr(s, c, CmpCtrl), 0, 32'h01F1_3F07);
           define(cmp_addr(s, c, CmpA), 0, 32'hFFFF_FFFF);
           define(cmp_addr(s, c, CmpB), 0, 32'hFFFF_FFFF);
         end
@@ -377,30 +379,108 @@ package lvt_tb_pkg;
   endclass
 
   // CONFIGURATION
+  // One randomize() call per configuration draws every knob below, and the
+  // register arrays are filled from the knobs afterwards. Verilator solves
+  // only a few calls a second under load and mishandles array size
+  // constraints, so nothing is randomized per comparator or per branch.
   class lvt_config;
     lvt_build_t build;
     proto_e focus;
     bit long_period;
     lvt_slot_setup slots[MaxSlots];
 
+    // Build sizes seen by the constraints
+    int unsigned num_channels;
+    int unsigned spc;
+    int unsigned num_states;
+    int unsigned num_counters;
+    int unsigned num_timers;
+    int unsigned num_conditions;
+
     rand int unsigned num_states_used;
     rand bit single_shot;
-    rand int unsigned holdoff_style;
     rand int unsigned bubble_percent;
     rand int unsigned bubble_burst;
     rand int unsigned frames;
+
+    // LINE SELECTION AND GLITCH KNOBS
+    rand int unsigned channel_key[MaxChannels];  // allocation order
+    rand bit [ChanW-1:0] spare_channel[MaxSlots][NumLines];  // lines the protocol leaves unused
+    rand bit glitch_on[MaxChannels];
+    rand bit [GlitchW-1:0] glitch_draw[MaxChannels];
+
+    // COMPARATOR KNOBS
+    rand bit cmp_on[MaxSlots][NumComparators];
+    rand bit [1:0] cmp_kind_draw[MaxSlots][NumComparators];
+    rand int unsigned cmp_field_roll[MaxSlots][NumComparators];
+    rand bit cmp_any_draw[MaxSlots][NumComparators];
+    rand bit [OccW-1:0] cmp_occ_draw[MaxSlots][NumComparators];
+    rand bit cmp_format_draw[MaxSlots][NumComparators];
+    rand int unsigned cmp_value_style[MaxSlots][NumComparators];
+    rand int unsigned cmp_mask_style[MaxSlots][NumComparators];
+    rand bit [31:0] cmp_value_draw[MaxSlots][NumComparators];
+    rand bit [31:0] cmp_other_draw[MaxSlots][NumComparators];
+    rand int unsigned cmp_bit_draw[MaxSlots][NumComparators];
+    rand int unsigned cmp_spread_draw[MaxSlots][NumComparators];
+
+    // CONDITION KNOBS
+    rand bit cond_on[MaxConditions];
+    rand bit cond_top_and_draw[MaxConditions];
+    rand bit cond_qual_only[MaxConditions];
+    rand bit cond_slot_draw[MaxConditions][MaxSlots];
+    rand bit [NumComparators-1:0] cond_cmp_draw[MaxConditions][MaxSlots];
+    rand bit cond_cmp_all[MaxConditions][MaxSlots];
+    rand bit cond_slot_and_draw[MaxConditions][MaxSlots];
+    rand bit cond_qual_draw[MaxConditions][NumQualifiers];
+
+    // BRANCH KNOBS
+    rand int unsigned states_roll;
+    int unsigned states_used;  // states of a full sequence draw
+    rand int unsigned branch_count[MaxStates];
+    rand bit br_on[MaxStates][NumBranches];
+    rand bit [1:0] br_kind[MaxStates][NumBranches];
+    rand bit [CondW-1:0] br_index[MaxStates][NumBranches];
+    rand bit br_bound[MaxStates][NumBranches];  // counter or timer of the own state
+    rand bit [1:0] br_window[MaxStates][NumBranches];
+    rand bit br_window_timer[MaxStates][NumBranches];
+    rand bit [1:0] br_action[MaxStates][NumBranches];
+    rand bit [StateW-1:0] br_target[MaxStates][NumBranches];
+    rand int unsigned br_cond_pick[MaxStates][NumBranches];
+    rand int unsigned trigger_slot;
+    rand bit restart_first;
+    rand bit restart_swap;
+    rand int unsigned restart_slot;
+
+    // COUNTER, TIMER AND HOLDOFF KNOBS
+    rand int unsigned counter_state_draw[MaxCounters];
+    rand int unsigned counter_cond_pick[MaxCounters];
+    rand int unsigned counter_limit_draw[MaxCounters];
+    rand int unsigned timer_state_draw[MaxTimers];
+    rand longint unsigned timer_length_draw[MaxTimers];
+    rand bit holdoff_events_on;
+    rand int unsigned holdoff_cond_pick;
+    rand int unsigned holdoff_events_draw;
+    rand longint unsigned holdoff_length_draw;
+
+    // QUALIFIER KNOBS
+    rand int unsigned qual_kind_roll[NumQualifiers];
+    rand bit qual_falling_draw[NumQualifiers];
+    rand bit qual_extra[NumQualifiers];
+    rand bit [ChanW-1:0] qual_extra_channel[NumQualifiers];
+    rand bit [ChanW-1:0] qual_clock_draw[NumQualifiers];
+    rand bit [ChanW-1:0] qual_data_draw[NumQualifiers];
+    rand bit [MarginW-1:0] qual_setup_draw[NumQualifiers];
+    rand bit [MarginW-1:0] qual_hold_draw[NumQualifiers];
+    rand bit qual_low_draw[NumQualifiers];
+    rand bit [1:0] qual_mode_draw[NumQualifiers];
+    rand bit [PulseW-1:0] qual_min_draw[NumQualifiers];
+    rand bit [PulseW-1:0] qual_span_draw[NumQualifiers];
 
     constraint c_seq {
       num_states_used inside {[1 : 2]};
       single_shot dist {
         0 := 4,
         1 := 1
-      };
-      holdoff_style dist {
-        0 := 3,
-        1 := 4,
-        2 := 2,
-        3 := 1
       };
     }
 
@@ -414,6 +494,208 @@ package lvt_tb_pkg;
       frames inside {[20 : 150]};
     }
 
+    constraint c_lines {
+      foreach (channel_key[ch]) channel_key[ch] < 1024;
+      foreach (spare_channel[s, l]) spare_channel[s][l] < num_channels;
+      foreach (glitch_on[ch]) {
+        glitch_on[ch] dist {
+          0 := 35,
+          1 := 65
+        };
+        glitch_draw[ch] inside {[1 : spc]};
+      }
+    }
+
+    constraint c_cmp {
+      foreach (cmp_on[s, c]) {
+        cmp_on[s][c] dist {
+          1 := 3,
+          0 := 1
+        };
+        cmp_field_roll[s][c] < 100;
+        cmp_any_draw[s][c] dist {
+          1 := 7,
+          0 := 3
+        };
+        cmp_occ_draw[s][c] dist {
+          0 :/ 60,
+          [1 : 3] :/ 30,
+          [4 : 15] :/ 10
+        };
+        cmp_value_style[s][c] < 10;
+        cmp_mask_style[s][c] < 10;
+        cmp_bit_draw[s][c] < 32;
+        cmp_spread_draw[s][c] < 4;
+      }
+    }
+
+    // Condition 0 on slot 0 is forced when the arrays are filled. The solver
+    // fixes a dist bucket first and then fails on a clashing equality.
+    constraint c_cond {
+      foreach (cond_on[k]) {
+        cond_on[k] dist {
+          1 := 1,
+          0 := 1
+        };
+        cond_top_and_draw[k] dist {
+          1 := 1,
+          0 := 4
+        };
+        cond_qual_only[k] dist {
+          1 := 3,
+          0 := 7
+        };
+      }
+      foreach (cond_slot_draw[k, s]) {
+        cond_slot_draw[k][s] dist {
+          1 := 45,
+          0 := 55
+        };
+        cond_cmp_all[k][s] dist {
+          1 := 3,
+          0 := 7
+        };
+        cond_slot_and_draw[k][s] dist {
+          1 := 1,
+          0 := 4
+        };
+      }
+      foreach (cond_qual_draw[k, q]) {
+        cond_qual_draw[k][q] dist {
+          1 := 3,
+          0 := 7
+        };
+      }
+    }
+
+    constraint c_branch {
+      states_roll dist {
+        0 := 3,
+        1 := 3,
+        [2 : MaxStates - 1] := 1
+      };
+      trigger_slot dist {
+        0 := 7,
+        [1 : NumBranches - 1] := 1
+      };
+      restart_slot inside {[1 : NumBranches - 1]};
+      restart_first dist {
+        1 := 2,
+        0 := 3
+      };
+      restart_swap dist {
+        1 := 1,
+        0 := 4
+      };
+      foreach (branch_count[st]) branch_count[st] inside {[1 : NumBranches]};
+      foreach (br_kind[st, b]) {
+        br_on[st][b] dist {
+          1 := 1,
+          0 := 1
+        };
+        br_kind[st][b] dist {
+          BR_COND := 5,
+          BR_COUNTER := 3,
+          BR_TIMEOUT := 2
+        };
+        (br_kind[st][b] == BR_COND) -> br_index[st][b] < num_conditions;
+        (br_kind[st][b] == BR_COUNTER) -> br_index[st][b] < num_counters;
+        (br_kind[st][b] == BR_TIMEOUT) -> br_index[st][b] < num_timers;
+        br_bound[st][b] dist {
+          1 := 9,
+          0 := 1
+        };
+        br_window[st][b] dist {
+          WIN_NONE := 6,
+          WIN_WITHIN := 2,
+          WIN_AFTER := 2
+        };
+        br_window_timer[st][b] < num_timers;
+        br_action[st][b] dist {
+          ACT_ADVANCE := 40,
+          ACT_TRIGGER := 35,
+          ACT_RESTART := 25
+        };
+        br_cond_pick[st][b] < 1024;
+      }
+    }
+
+    // Short limits, windows and holdoffs are common so that every limit,
+    // timeout and re-arm path is taken, and the top of each range appears.
+    constraint c_counters {
+      foreach (counter_state_draw[k]) {
+        counter_cond_pick[k] < 1024;
+        counter_limit_draw[k] dist {
+          [1 : 5] :/ 80,
+          [6 : 256] :/ 9,
+          [257 : LimitMax - 1] :/ 7,
+          LimitMax :/ 4
+        };
+      }
+      foreach (timer_state_draw[k]) {
+        timer_length_draw[k] inside {[spc : TimeMax]};
+        timer_length_draw[k] dist {
+          [spc : 300] :/ 60,
+          [301 : 3000] :/ 24,
+          [3001 : 64'h100_0000] :/ 8,
+          [64'h100_0001 : TimeMax - 1] :/ 5,
+          TimeMax :/ 3
+        };
+      }
+      holdoff_events_on dist {
+        1 := 2,
+        0 := 3
+      };
+      holdoff_cond_pick < 1024;
+      holdoff_events_draw dist {
+        [1 : 5] :/ 85,
+        [6 : 256] :/ 7,
+        [257 : LimitMax - 1] :/ 5,
+        LimitMax :/ 3
+      };
+      holdoff_length_draw inside {[spc : TimeMax]};
+      holdoff_length_draw dist {
+        spc :/ 25,
+        [spc + 1 : 400] :/ 35,
+        [401 : 20000] :/ 20,
+        [20001 : 400000] :/ 12,
+        [400001 : 64'h100_0000] :/ 4,
+        [64'h100_0001 : TimeMax - 1] :/ 3,
+        TimeMax :/ 1
+      };
+    }
+
+    constraint c_qualifiers {
+      foreach (qual_kind_roll[q]) {
+        qual_kind_roll[q] < 10;
+        qual_extra[q] dist {
+          1 := 1,
+          0 := 3
+        };
+        qual_extra_channel[q] < num_channels;
+        qual_clock_draw[q] < num_channels;
+        qual_data_draw[q] < num_channels;
+        qual_setup_draw[q] dist {
+          [0 : 12] :/ 85,
+          [13 : 255] :/ 15
+        };
+        qual_hold_draw[q] dist {
+          [0 : 12] :/ 85,
+          [13 : 255] :/ 15
+        };
+        qual_min_draw[q] dist {
+          [0 : 40] :/ 85,
+          [41 : 4095] :/ 10,
+          [4096 : 32'hFFFF_FFFF] :/ 5
+        };
+        qual_span_draw[q] dist {
+          [0 : 40] :/ 85,
+          [41 : 4095] :/ 10,
+          [4096 : 32'hFFFF_FFFF] :/ 5
+        };
+      }
+    }
+
     bit [NumLines-1:0] line_used[MaxSlots];
     bit [4:0] glitch[MaxChannels];
     bit channel_used[MaxChannels];
@@ -424,6 +706,7 @@ package lvt_tb_pkg;
     branch_cfg_t branch[MaxStates][NumBranches];
     int unsigned holdoff_length_lo;
     int unsigned holdoff_length_hi;
+    int unsigned idle_next;  // next knob set that idle_branch() hands out
 
     // Counters, timers, event holdoff and qualifiers, written only with seq_extras
     bit seq_extras;
@@ -441,6 +724,12 @@ package lvt_tb_pkg;
 
     function new(lvt_build_t build);
       this.build = build;
+      num_channels = build.num_channels;
+      spc = build.spc;
+      num_states = build.num_states;
+      num_counters = build.num_counters;
+      num_timers = build.num_timers;
+      num_conditions = build.num_conditions;
       for (int s = 0; s < MaxSlots; s++) begin
         slots[s] = new();
       end
@@ -459,7 +748,8 @@ package lvt_tb_pkg;
       end
     endfunction
 
-    // Random draw of the slots and the scalar knobs, then the derived fields
+    // Random draw of the slots and every knob. Tests may change the slot
+    // setups before finish() fills the register arrays.
     function bit draw(proto_e focus, bit long_period, int unsigned long_log2 = 24);
       this.focus = focus;
       this.long_period = long_period;
@@ -482,13 +772,31 @@ package lvt_tb_pkg;
       return 1;
     endfunction
 
+    function void post_randomize();
+      idle_next = 0;
+      states_used = 1 + states_roll % num_states;
+    endfunction
+
     function void finish();
       allocate_channels();
       draw_glitch();
-      draw_tree();
+      build_tree();
     endfunction
 
+    // A new tree for a commit while armed: one more draw, then the arrays.
+    // The slots, channels and glitch lengths stay as they are.
     function void draw_tree();
+      int unsigned keep_states;
+      bit keep_single;
+      keep_states = num_states_used;
+      keep_single = single_shot;
+      if (this.randomize() == 0) $fatal(1, "tree draw failed");
+      num_states_used = keep_states;
+      single_shot = keep_single;
+      build_tree();
+    endfunction
+
+    function void build_tree();
       draw_comparators();
       draw_conditions();
       draw_branches();
@@ -504,17 +812,30 @@ package lvt_tb_pkg;
       int unsigned order  [$];
       int unsigned next;
       int unsigned needed;
+      int unsigned held;
+      int position;
       for (int unsigned ch = 0; ch < build.num_channels; ch++) begin
-        order.push_back(ch);
         channel_used[ch]  = 0;
         channel_limit[ch] = build.spc;
       end
-      order.shuffle();
+
+      // Channels in the order of their keys
+      for (int unsigned ch = 0; ch < build.num_channels; ch++) begin
+        order.push_back(ch);
+        position = int'(order.size()) - 1;
+        while (position > 0 && channel_key[order[position-1]] > channel_key[ch]) begin
+          held = order[position-1];
+          order[position-1] = ch;
+          order[position] = held;
+          position--;
+        end
+      end
+
       next = 0;
       for (int unsigned s = 0; s < MaxSlots; s++) begin
         line_used[s] = '0;
         for (int l = 0; l < NumLines; l++) begin
-          slots[s].channel[l] = pick(0, build.num_channels - 1);
+          slots[s].channel[l] = spare_channel[s][l];
         end
         if (!slot_active(s)) continue;
         if (slots[s].proto == PROTO_SPI) begin
@@ -538,6 +859,8 @@ package lvt_tb_pkg;
       end
     endfunction
 
+    // A glitch length never reaches the shortest pulse of a slot on that
+    // channel, so the filter never eats a real bit.
     function void draw_glitch();
       int unsigned limit;
       for (int unsigned s = 0; s < build.num_slots; s++) begin
@@ -551,16 +874,14 @@ package lvt_tb_pkg;
       end
       for (int unsigned ch = 0; ch < MaxChannels; ch++) begin
         glitch[ch] = '0;
-        if (ch >= build.num_channels) continue;
-        if (chance(35)) continue;
-        glitch[ch] = 5'(pick(1, channel_limit[ch]));
+        if (ch >= build.num_channels || !glitch_on[ch]) continue;
+        limit = (channel_limit[ch] < 1) ? 1 : channel_limit[ch];
+        glitch[ch] = 5'((glitch_draw[ch] <= limit) ? glitch_draw[ch] : 1 + (glitch_draw[ch] - 1) % limit);
       end
     endfunction
 
     // COMPARATORS
-    function field_id_e draw_field(proto_e proto);
-      int unsigned roll;
-      roll = pick(0, 99);
+    function field_id_e draw_field(proto_e proto, int unsigned roll);
       if (proto == PROTO_SPI) begin
         if (roll < 78) return SPI_WORD;
         if (roll < 93) return SPI_CS_ABORT;
@@ -578,17 +899,15 @@ package lvt_tb_pkg;
       return 1;
     endfunction
 
-    function bit [31:0] random_mask(int unsigned width);
+    function bit [31:0] random_mask(int unsigned s, int unsigned c, int unsigned width);
       bit [31:0] full;
       full = (width >= 32) ? 32'hFFFF_FFFF : ((32'h1 << width) - 1);
-      case (pick(
-          0, 9
-      ))
+      case (cmp_mask_style[s][c])
         0: return '0;
         1, 2, 3: return full;
-        4: return 32'h1 << pick(0, width - 1);
-        5: return $urandom;
-        default: return $urandom & full;
+        4: return 32'h1 << (cmp_bit_draw[s][c] % width);
+        5: return cmp_other_draw[s][c];
+        default: return cmp_other_draw[s][c] & full;
       endcase
     endfunction
 
@@ -598,37 +917,37 @@ package lvt_tb_pkg;
       bit [31:0] hot;
       bit [31:0] spread;
       bit [31:0] full;
+      bit [31:0] value;
+      bit [31:0] other;
       entry = '0;
-      entry.enable = chance(75);
-      entry.kind = cmp_kind_e'(pick(0, 3));
-      entry.field = draw_field(slots[s].proto);
-      entry.occ_any = chance(70);
-      if (slots[s].proto == PROTO_SPI) begin
-        entry.occurrence = OccW'(pick(0, 3));
-      end else begin
-        entry.occurrence = OccW'(chance(80) ? 0 : pick(1, 15));
-      end
+      entry.enable = cmp_on[s][c];
+      entry.kind = cmp_kind_e'(cmp_kind_draw[s][c]);
+      entry.field = draw_field(slots[s].proto, cmp_field_roll[s][c]);
+      entry.occ_any = cmp_any_draw[s][c];
+      entry.occurrence = cmp_occ_draw[s][c];
+      entry.format = cmp_format_draw[s][c];
       width = field_width(s, entry.field);
       full = (width >= 32) ? 32'hFFFF_FFFF : ((32'h1 << width) - 1);
       hot = (width == 1) ? 32'h1 : (slots[s].hot_value & full);
-      spread = 32'(pick(0, 3)) << pick(0, (width > 2) ? width - 2 : 0);
+      spread = 32'(cmp_spread_draw[s][c]) << (cmp_bit_draw[s][c] % ((width > 2) ? width - 1 : 1));
+      value = cmp_value_draw[s][c];
+      other = cmp_other_draw[s][c];
       case (entry.kind)
         CMP_MASK_EQ, CMP_MASK_NE: begin
-          entry.a = chance(80) ? hot : ($urandom & full);
-          entry.b = (width == 1) ? 32'h1 : random_mask(width);
+          entry.a = (cmp_value_style[s][c] < 8) ? hot : (value & full);
+          entry.b = (width == 1) ? 32'h1 : random_mask(s, c, width);
         end
         CMP_IN_RANGE: begin
           entry.a = (hot > spread) ? hot - spread : 0;
           entry.b = (full - hot > spread) ? hot + spread : full;
-          if (chance(10)) entry.b = $urandom;
+          if (cmp_value_style[s][c] == 0) entry.b = other;
         end
         default: begin
-          entry.a = $urandom & full;
-          entry.b = $urandom & full;
+          entry.a = value & full;
+          entry.b = other & full;
           if (entry.a > entry.b) begin
-            entry.a = entry.b;
-            entry.b = $urandom & full;
-            if (entry.b < entry.a) entry.b = full;
+            entry.a = other & full;
+            entry.b = (cmp_value_style[s][c] < 5) ? full : value & full;
           end
         end
       endcase
@@ -658,22 +977,21 @@ package lvt_tb_pkg;
       bit [NumComparators-1:0] enabled;
       bit [NumComparators-1:0] chosen;
       entry = '0;
-      entry.enable = (k == 0) || chance(50);
+      entry.enable = cond_on[k] || k == 0;
       for (int unsigned s = 0; s < build.num_slots; s++) begin
-        if (!slot_active(s)) continue;
-        if (!((k == 0 && s == 0) || chance(45))) continue;
+        if (!slot_active(s) || !(cond_slot_draw[k][s] || (k == 0 && s == 0))) continue;
         enabled = enabled_comparators(s);
         if (enabled == '0) begin
           cmp[s][0].enable = 1;
           enabled = 4'b0001;
         end
-        chosen = enabled & NumComparators'($urandom);
-        if (chosen == '0 || chance(30)) chosen = enabled;
+        chosen = enabled & cond_cmp_draw[k][s];
+        if (chosen == '0 || cond_cmp_all[k][s]) chosen = enabled;
         entry.slot_mask[s] = 1;
         entry.cmp_mask[s]  = chosen;
-        entry.slot_and[s]  = chance(20);
+        entry.slot_and[s]  = cond_slot_and_draw[k][s];
       end
-      entry.top_and = chance(20);
+      entry.top_and = cond_top_and_draw[k];
       cond[k] = entry;
     endfunction
 
@@ -684,32 +1002,39 @@ package lvt_tb_pkg;
       end
     endfunction
 
-    function int unsigned enabled_condition();
+    function int unsigned enabled_condition(int unsigned roll);
       int unsigned candidates[$];
       for (int unsigned k = 0; k < build.num_conditions; k++) begin
         if (cond[k].enable && cond[k].slot_mask != '0) candidates.push_back(k);
       end
-      return candidates[pick(0, candidates.size()-1)];
+      return candidates[roll%candidates.size()];
     endfunction
 
     // BRANCHES
+    // Disabled branches carry drawn fields too, so the commit range checks
+    // see every encoding. Each call hands out the next knob set.
     function branch_cfg_t idle_branch();
       branch_cfg_t entry;
+      int unsigned st;
+      int unsigned b;
+      st = (idle_next / NumBranches) % build.num_states;
+      b = idle_next % NumBranches;
+      idle_next++;
       entry = '0;
       entry.kind = BR_COND;
-      entry.index = CondW'(pick(0, build.num_conditions - 1));
+      entry.index = CondW'(br_cond_pick[st][b] % build.num_conditions);
       entry.window = WIN_NONE;
-      entry.window_timer = 1'(pick(0, build.num_timers - 1));
-      entry.action = action_e'(pick(0, 2));
-      entry.target = StateW'(pick(0, build.num_states - 1));
+      entry.window_timer = br_window_timer[st][b];
+      entry.action = action_e'(br_action[st][b]);
+      entry.target = StateW'(br_target[st][b] % build.num_states);
       return entry;
     endfunction
 
-    function branch_cfg_t cond_branch(action_e action, int unsigned target);
+    function branch_cfg_t cond_branch(action_e action, int unsigned target, int unsigned roll);
       branch_cfg_t entry;
       entry = idle_branch();
       entry.enable = 1;
-      entry.index = CondW'(enabled_condition());
+      entry.index = CondW'(enabled_condition(roll));
       entry.action = action;
       entry.target = StateW'(target);
       return entry;
@@ -717,41 +1042,39 @@ package lvt_tb_pkg;
 
     function void draw_branches();
       int unsigned slot_index;
+      idle_next = 0;
       for (int unsigned st = 0; st < MaxStates; st++) begin
         for (int unsigned b = 0; b < NumBranches; b++) begin
           branch[st][b] = (st < build.num_states) ? idle_branch() : '0;
         end
       end
-      slot_index = chance(70) ? 0 : pick(1, NumBranches - 1);
+      slot_index = trigger_slot;
       if (num_states_used == 1) begin
-        branch[0][slot_index] = cond_branch(ACT_TRIGGER, 0);
-        if (slot_index > 0 && chance(40)) branch[0][0] = cond_branch(ACT_RESTART, 0);
+        branch[0][slot_index] = cond_branch(ACT_TRIGGER, 0, br_cond_pick[0][0]);
+        if (slot_index > 0 && restart_first)
+          branch[0][0] = cond_branch(ACT_RESTART, 0, br_cond_pick[0][1]);
       end else begin
-        branch[0][slot_index] = cond_branch(ACT_ADVANCE, 1);
-        branch[1][0] = cond_branch(ACT_TRIGGER, 0);
-        if (chance(40)) branch[1][pick(1, NumBranches-1)] = cond_branch(ACT_RESTART, 0);
-        if (chance(20)) begin
+        branch[0][slot_index] = cond_branch(ACT_ADVANCE, 1, br_cond_pick[0][0]);
+        branch[1][0] = cond_branch(ACT_TRIGGER, 0, br_cond_pick[1][0]);
+        if (restart_first)
+          branch[1][restart_slot] = cond_branch(ACT_RESTART, 0, br_cond_pick[1][1]);
+        if (restart_swap) begin
           branch[1][1] = branch[1][0];
-          branch[1][0] = cond_branch(ACT_RESTART, 0);
+          branch[1][0] = cond_branch(ACT_RESTART, 0, br_cond_pick[1][2]);
         end
       end
     endfunction
 
     function void draw_holdoff();
-      longint unsigned length;
-      case (holdoff_style)
-        0: length = build.spc;
-        1: length = pick(build.spc, 400);
-        2: length = pick(401, 20000);
-        default: length = longint'(pick(20001, 400000));
-      endcase
-      holdoff_length_lo = length[31:0];
-      holdoff_length_hi = 0;
+      holdoff_length_lo = holdoff_length_draw[31:0];
+      holdoff_length_hi = 32'(holdoff_length_draw[39:32]);
+    endfunction
+
+    function longint unsigned holdoff_length();
+      return {holdoff_length_hi[7:0], holdoff_length_lo};
     endfunction
 
     // SEQUENCER DRAW
-    // Short limits, windows and holdoffs, so that every limit, timeout and
-    // re-arm path is taken many times per configuration.
     function void finish_sequence();
       seq_extras = 1;
       allocate_channels();
@@ -771,11 +1094,10 @@ package lvt_tb_pkg;
       for (int unsigned ch = 0; ch < build.num_channels; ch++) begin
         if (!channel_used[ch]) spare.push_back(ch);
       end
-      spare.shuffle();
       for (int unsigned q = 0; q < NumQualifiers; q++) begin
         qual[q] = '0;
         qual_driven[q] = 0;
-        roll = pick(0, 9);
+        roll = qual_kind_roll[q];
         if (roll < 2) continue;
         if (roll < 6) begin
           qual[q].kind = QUAL_SETUP_HOLD;
@@ -786,15 +1108,15 @@ package lvt_tb_pkg;
             channel_used[clock_channel] = 1;
             channel_used[data_channel] = 1;
           end else begin
-            clock_channel = pick(0, build.num_channels - 1);
-            data_channel  = pick(0, build.num_channels - 1);
+            clock_channel = qual_clock_draw[q];
+            data_channel  = qual_data_draw[q];
           end
           qual[q].clock_channel = ChanW'(clock_channel);
-          qual[q].clock_falling = chance(50);
+          qual[q].clock_falling = qual_falling_draw[q];
           qual[q].data_mask = MaxChannels'(1 << data_channel);
-          if (chance(25)) qual[q].data_mask[pick(0, build.num_channels-1)] = 1'b1;
-          qual[q].setup = MarginW'(pick(0, 12));
-          qual[q].hold = MarginW'(pick(0, 12));
+          if (qual_extra[q]) qual[q].data_mask[qual_extra_channel[q]] = 1'b1;
+          qual[q].setup = qual_setup_draw[q];
+          qual[q].hold = qual_hold_draw[q];
           qual_data_channel[q] = data_channel;
         end else begin
           qual[q].kind = QUAL_PULSE;
@@ -803,13 +1125,14 @@ package lvt_tb_pkg;
             qual_driven[q] = 1;
             channel_used[data_channel] = 1;
           end else begin
-            data_channel = pick(0, build.num_channels - 1);
+            data_channel = qual_data_draw[q];
           end
           qual[q].pulse_channel = ChanW'(data_channel);
-          qual[q].pulse_low = chance(50);
-          qual[q].pulse_mode = pulse_mode_e'(pick(0, 3));
-          qual[q].pulse_min = pick(1, 40);
-          qual[q].pulse_max = qual[q].pulse_min + pick(0, 40);
+          qual[q].pulse_low = qual_low_draw[q];
+          qual[q].pulse_mode = pulse_mode_e'(qual_mode_draw[q]);
+          qual[q].pulse_min = qual_min_draw[q];
+          qual[q].pulse_max = (qual_span_draw[q] > ~qual_min_draw[q]) ? '1 :
+              qual_min_draw[q] + qual_span_draw[q];
           qual_data_channel[q] = data_channel;
         end
       end
@@ -821,9 +1144,9 @@ package lvt_tb_pkg;
       for (int unsigned k = 0; k < build.num_conditions; k++) begin
         for (int unsigned q = 0; q < NumQualifiers; q++) begin
           if (qual[q].kind == QUAL_OFF) continue;
-          if (chance(30)) cond[k].qual_mask[q] = 1'b1;
+          if (cond_qual_draw[k][q]) cond[k].qual_mask[q] = 1'b1;
         end
-        if (k > 0 && cond[k].qual_mask != '0 && chance(30)) begin
+        if (k > 0 && cond[k].qual_mask != '0 && cond_qual_only[k]) begin
           cond[k].slot_mask = '0;
           cond[k].cmp_mask = '0;
           cond[k].enable = 1;
@@ -831,98 +1154,79 @@ package lvt_tb_pkg;
       end
     endfunction
 
-    function int unsigned any_condition();
-      if (chance(90)) return enabled_condition();
-      return pick(0, build.num_conditions - 1);
+    // One pick in ten may name a disabled or empty condition
+    function int unsigned any_condition(int unsigned roll);
+      if (roll % 10 != 0) return enabled_condition(roll / 10);
+      return (roll / 10) % build.num_conditions;
     endfunction
 
-    function int unsigned bound_counter(int unsigned state);
+    function int unsigned bound_counter(int unsigned state, bit bound, int unsigned roll);
       int unsigned candidates[$];
       for (int unsigned k = 0; k < build.num_counters; k++) begin
         if (counter_state[k] == state) candidates.push_back(k);
       end
-      if (candidates.size() == 0 || chance(10)) return pick(0, build.num_counters - 1);
-      return candidates[pick(0, candidates.size()-1)];
+      if (candidates.size() == 0 || !bound) return roll % build.num_counters;
+      return candidates[roll%candidates.size()];
     endfunction
 
-    function int unsigned bound_timer(int unsigned state);
+    function int unsigned bound_timer(int unsigned state, bit bound, int unsigned roll);
       int unsigned candidates[$];
       for (int unsigned k = 0; k < build.num_timers; k++) begin
         if (timer_state[k] == state) candidates.push_back(k);
       end
-      if (candidates.size() == 0 || chance(10)) return pick(0, build.num_timers - 1);
-      return candidates[pick(0, candidates.size()-1)];
+      if (candidates.size() == 0 || !bound) return roll % build.num_timers;
+      return candidates[roll%candidates.size()];
     endfunction
 
-    function branch_cfg_t random_branch(int unsigned state, int unsigned used);
+    function branch_cfg_t random_branch(int unsigned st, int unsigned b);
       branch_cfg_t entry;
-      int unsigned roll;
-      entry = idle_branch();
+      entry = '0;
       entry.enable = 1;
-      roll = pick(0, 9);
-      if (roll < 5) begin
-        entry.kind  = BR_COND;
-        entry.index = CondW'(any_condition());
-      end else if (roll < 8) begin
-        entry.kind  = BR_COUNTER;
-        entry.index = CondW'(bound_counter(state));
-      end else begin
-        entry.kind  = BR_TIMEOUT;
-        entry.index = CondW'(bound_timer(state));
-      end
-      roll = pick(0, 9);
-      entry.window = (roll < 6) ? WIN_NONE : ((roll < 8) ? WIN_WITHIN : WIN_AFTER);
-      entry.window_timer = 1'(bound_timer(state));
-      roll = pick(0, 99);
-      if (roll < 40) begin
-        entry.action = ACT_ADVANCE;
-        entry.target = StateW'(pick(0, used - 1));
-      end else if (roll < 75) begin
-        entry.action = ACT_TRIGGER;
-      end else begin
-        entry.action = ACT_RESTART;
-      end
+      entry.kind = branch_kind_e'(br_kind[st][b]);
+      case (entry.kind)
+        BR_COND: entry.index = CondW'(any_condition(br_cond_pick[st][b]));
+        BR_COUNTER: entry.index = CondW'(bound_counter(st, br_bound[st][b], br_index[st][b]));
+        default: entry.index = CondW'(bound_timer(st, br_bound[st][b], br_index[st][b]));
+      endcase
+      entry.window = window_e'(br_window[st][b]);
+      entry.window_timer = 1'(bound_timer(st, 1'b1, br_window_timer[st][b]));
+      entry.action = action_e'(br_action[st][b]);
+      entry.target = StateW'(br_target[st][b] % states_used);
       return entry;
     endfunction
 
     function void draw_sequence();
-      int unsigned used;
-      int unsigned count;
       bit triggers;
-      longint unsigned length;
-      used = pick(1, build.num_states);
-      num_states_used = used;
+      num_states_used = states_used;
       for (int unsigned k = 0; k < build.num_counters; k++) begin
-        counter_state[k] = pick(0, used - 1);
-        counter_cond[k]  = any_condition();
-        counter_limit[k] = pick(1, 5);
+        counter_state[k] = counter_state_draw[k] % states_used;
+        counter_cond[k]  = any_condition(counter_cond_pick[k]);
+        counter_limit[k] = counter_limit_draw[k];
       end
       for (int unsigned k = 0; k < build.num_timers; k++) begin
-        timer_state[k]  = pick(0, used - 1);
-        timer_length[k] = chance(75) ? pick(build.spc, 300) : pick(301, 3000);
+        timer_state[k]  = timer_state_draw[k] % states_used;
+        timer_length[k] = timer_length_draw[k];
       end
+      idle_next = 0;
       for (int unsigned st = 0; st < MaxStates; st++) begin
         for (int unsigned b = 0; b < NumBranches; b++) begin
           branch[st][b] = (st < build.num_states) ? idle_branch() : '0;
         end
       end
       triggers = 0;
-      for (int unsigned st = 0; st < used; st++) begin
-        count = pick(1, NumBranches);
-        for (int unsigned b = 0; b < count; b++) begin
-          branch[st][b] = random_branch(st, used);
+      for (int unsigned st = 0; st < states_used; st++) begin
+        for (int unsigned b = 0; b < branch_count[st]; b++) begin
+          branch[st][b] = random_branch(st, b);
           if (branch[st][b].action == ACT_TRIGGER) triggers = 1;
         end
       end
-      if (!triggers) branch[used-1][0].action = ACT_TRIGGER;
-      holdoff_by_events = chance(40);
-      holdoff_cond = any_condition();
-      holdoff_events = pick(1, 5);
-      length = chance(30) ? build.spc : pick(build.spc, 400);
-      holdoff_length_lo = length[31:0];
-      holdoff_length_hi = 0;
-      single_shot = chance(20);
+      if (!triggers) branch[states_used-1][0].action = ACT_TRIGGER;
+      holdoff_by_events = holdoff_events_on;
+      holdoff_cond = any_condition(holdoff_cond_pick);
+      holdoff_events = holdoff_events_draw;
+      draw_holdoff();
     endfunction
+
 
     function string describe_sequence();
       string text;
@@ -938,7 +1242,7 @@ package lvt_tb_pkg;
         text = $sformatf(
             "%0d states, holdoff of %0d samples, single shot %0d",
             num_states_used,
-            holdoff_length_lo,
+            holdoff_length(),
             single_shot
         );
       end
@@ -1048,7 +1352,7 @@ package lvt_tb_pkg;
           };
         end
       end
-      text = {text, $sformatf("single shot %0d, holdoff %0d", single_shot, holdoff_length_lo)};
+      text = {text, $sformatf("single shot %0d, holdoff %0d", single_shot, holdoff_length())};
       return text;
     endfunction
 
@@ -1073,6 +1377,7 @@ package lvt_tb_pkg;
       value[13:8] = entry.field;
       value[16] = entry.occ_any;
       value[23:20] = entry.occurrence;
+      value[24] = entry.format;
       return value;
     endfunction
 
@@ -1797,6 +2102,12 @@ package lvt_tb_pkg;
     longint unsigned rearm_word;
   } pending_t;
 
+  typedef struct {
+    longint unsigned from;  // first clock in which a read returns it
+    bit [1:0] arm;
+    bit [2:0] state;
+  } status_entry_t;
+
   class lvt_scoreboard;
     lvt_build_t build;
     lvt_model model;
@@ -1838,6 +2149,12 @@ package lvt_tb_pkg;
     bit rearm_lost;
     longint unsigned rearm_lost_word;
 
+    // STATUS as a read sees it
+    status_entry_t status_queue[$];
+    status_entry_t status_now;
+    bit [MaxSlots-1:0] run_slots;
+    longint unsigned status_reads;
+
     function new(lvt_build_t build);
       this.build = build;
       latency_min = 1 << 30;
@@ -1864,6 +2181,9 @@ package lvt_tb_pkg;
       dropped_reset += pending.size();
       pending.delete();
       flushed = 0;
+      status_queue.delete();
+      status_now = '{from: 0, arm: ARM_DISARMED, state: 0};
+      run_slots = '0;
     endfunction
 
     function string show(lvt_exp_record_t record);
@@ -1909,6 +2229,56 @@ package lvt_tb_pkg;
       model.push_word(lvt_word_t'(word));
       note_rearm();
       collect();
+      if (words >= 2) status_after(clock + StatusDelay);
+    endfunction
+
+    // STATUS
+    // Pushing a word lets the model finish the word before it. That word
+    // reaches the sequencer output stage StatusDelay clocks after this
+    // accept clock, and a STATUS read from then on shows its result.
+    function void status_after(longint unsigned from);
+      status_entry_t entry;
+      entry.from  = from;
+      entry.arm   = model.arm_state();
+      entry.state = model.seq_state();
+      status_queue.push_back(entry);
+    endfunction
+
+    // A commit or DISARM in clock w drops the results of older words still
+    // in flight and shows its own state from clock w + 1.
+    function void status_restart(longint unsigned clock);
+      while (status_queue.size() > 0 && status_queue[$].from > clock) void'(status_queue.pop_back());
+      status_after(clock + 1);
+    endfunction
+
+    function bit [31:0] expected_status(longint unsigned clock);
+      bit [31:0] value;
+      while (status_queue.size() > 0 && status_queue[0].from <= clock) begin
+        status_now = status_queue.pop_front();
+      end
+      value = '0;
+      value[1:0] = status_now.arm;
+      value[6:4] = status_now.state;
+      value[11:8] = run_slots;
+      return value;
+    endfunction
+
+    // A slot runs when its protocol is not OFF and some enabled condition
+    // selects it with a nonempty comparator mask.
+    function bit [MaxSlots-1:0] slot_run_bits(lvt_reg_image image);
+      bit [MaxSlots-1:0] run;
+      bit [31:0] ctrl;
+      bit [31:0] slots;
+      run = '0;
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        if (image.regs[int'(slot_addr(s, SlotProto))][2:0] == PROTO_OFF) continue;
+        for (int unsigned k = 0; k < build.num_conditions; k++) begin
+          ctrl  = image.regs[int'(cond_addr(k, CondCtrl))];
+          slots = image.regs[int'(cond_addr(k, CondSlots))];
+          if (ctrl[0] && ctrl[4+s] && slots[8*s+:NumComparators] != '0) run[s] = 1'b1;
+        end
+      end
+      return run;
     endfunction
 
     function string class_of(bit [2:0] source);
@@ -1980,7 +2350,11 @@ package lvt_tb_pkg;
     function bit commit(longint unsigned clock, lvt_reg_image image, output bit [11:0] err_addr);
       bit accepted;
       accepted = model.commit(image.regs, err_addr);
-      if (accepted) flush(clock);
+      if (accepted) begin
+        flush(clock);
+        status_restart(clock);
+        run_slots = slot_run_bits(image);
+      end
       collect();
       return accepted;
     endfunction
@@ -1988,6 +2362,7 @@ package lvt_tb_pkg;
     function void disarm(longint unsigned clock);
       model.disarm();
       flush(clock);
+      status_restart(clock);
       collect();
     endfunction
 
@@ -2122,6 +2497,8 @@ package lvt_tb_pkg;
     bit verbose;
     bit record_seen;
     record_t held_record;
+    bit ready_seen;  // sample_ready_o seen high since the last reset
+    longint unsigned ready_clock;
 
     function new(virtual lvt_tb_if vif, lvt_build_t build, longint unsigned max_clocks);
       this.vif = vif;
@@ -2162,6 +2539,10 @@ package lvt_tb_pkg;
       #1;
       check_reset_outputs();
       if (!in_reset) begin
+        if (vif.sample_ready && !ready_seen) begin
+          ready_seen  = 1;
+          ready_clock = clock;
+        end
         if (vif.sample_valid && driver.accepted()) scoreboard.word_accepted(clock, driver.word);
         finished = apb.sample(clock);
         if (finished != null) complete(finished);
@@ -2190,6 +2571,7 @@ package lvt_tb_pkg;
     function void enter_reset();
       in_reset = 1;
       record_seen = 0;
+      ready_seen = 0;
       apb.abort();
       scoreboard.restart();
       image.reset();
@@ -2227,6 +2609,7 @@ package lvt_tb_pkg;
               "pslverr_o %0d for %s 0x%03h, expected %0d", req.slverr, kind, req.addr, expect_error
               ));
       end
+      if (!req.write && {req.addr[11:2], 2'b00} == AddrStatus) check_status(req);
       if (!req.write) return;
       if (!req.slverr) image.write({req.addr[11:2], 2'b00}, req.data, req.strb);
       if ({req.addr[11:2], 2'b00} != AddrCtrl || !req.strb[0] || req.slverr) return;
@@ -2240,6 +2623,20 @@ package lvt_tb_pkg;
         if (!accepted) begin
           error($sformatf("model refused the commit at 0x%03h", err_addr));
         end
+      end
+    endfunction
+
+    function void check_status(lvt_apb_req req);
+      bit [31:0] expected;
+      expected = scoreboard.expected_status(req.clock);
+      scoreboard.status_reads++;
+      if (req.rdata != expected) begin
+        error($sformatf(
+              "STATUS 0x%08h in clock %0d, expected 0x%08h (arm state, state, slots in RUN)",
+              req.rdata,
+              req.clock,
+              expected
+              ));
       end
     endfunction
 
@@ -2305,8 +2702,11 @@ package lvt_tb_pkg;
         error($sformatf("%s: read 0x%08h at 0x%03h, expected 0x%08h", what, data, addr, expected));
     endtask
 
+    // Every commit is followed by a STATUS read, which checks the slot run bits
     task arm();
+      bit [31:0] data;
       write(AddrCtrl, CtrlArm);
+      read(AddrStatus, data);
     endtask
 
     task disarm();
@@ -2572,11 +2972,7 @@ package lvt_tb_pkg;
       read(AddrError, data);
       if (data[1] != scoreboard.model.overrun_seen())
         error($sformatf("ERROR.OVERRUN %0d, model %0d", data[1], scoreboard.model.overrun_seen()));
-      read(AddrStatus, data);
-      if (data[1:0] != scoreboard.model.arm_state()) begin
-        error($sformatf("STATUS arm state %0d, model %0d", data[1:0], scoreboard.model.arm_state()
-              ));
-      end
+      read(AddrStatus, data);  // compared on completion
     endtask
 
     function void report();
@@ -2589,8 +2985,8 @@ package lvt_tb_pkg;
           "stimulus: %0d UART frames, %0d SPI frames, %0d with errors, %0d glitches, %0d bubbles (%0d after late edges)",
           frames_uart, frames_spi, frame_errors, glitches, driver.bubbles, driver.late_bubbles);
       $display("longest UART periods (samples per bit):%s", text);
-      $display("control: %0d commits, %0d disarms, %0d records captured, %0d clocks", commits,
-               disarms, acq.captured, clock);
+      $display("control: %0d commits, %0d disarms, %0d records captured, %0d STATUS reads, %0d clocks",
+               commits, disarms, acq.captured, scoreboard.status_reads, clock);
       scoreboard.report();
     endfunction
 

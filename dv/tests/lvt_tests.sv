@@ -3,6 +3,43 @@ package lvt_tests_pkg;
   import lvt_model_pkg::*;
   import lvt_tb_pkg::*;
 
+  // FRAME LOGS
+  // Each frame's first and last line change, read back from the stimulus
+  // after the frame is scheduled. Glitches must be off on the logged line.
+  class lvt_logged_uart_gen extends lvt_uart_gen;
+    longint unsigned starts[$];
+    longint unsigned ends[$];
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function void emit_frame();
+      longint unsigned start;
+      start = horizon;
+      super.emit_frame();
+      starts.push_back(start);
+      ends.push_back(stim.last_time(setup.channel[LineData]));
+    endfunction
+  endclass
+
+  class lvt_logged_spi_gen extends lvt_spi_gen;
+    longint unsigned starts[$];
+    longint unsigned ends[$];
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function void emit_frame();
+      longint unsigned start;
+      start = horizon;
+      super.emit_frame();
+      starts.push_back(start);
+      ends.push_back(stim.last_time(setup.channel[LineSelect]));
+    endfunction
+  endclass
+
   class lvt_tests;
     lvt_env env;
     lvt_build_t build;
@@ -273,6 +310,7 @@ package lvt_tests_pkg;
             void'(env.post(1, AddrCtrl, CtrlDisarm, 4'hF));
             void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
           end
+          void'(env.post(0, AddrStatus, 0, 0));
           env.wait_apb();
         end
         env.run_traffic();
@@ -280,12 +318,17 @@ package lvt_tests_pkg;
     endtask
 
     // RESET IN MID-TRAFFIC
+    // A shadow write is in flight when reset asserts. The first read starts
+    // while reset is still on, so its access phase completes in the first
+    // clock with pready_o high, and a valid word is offered from the first
+    // clock with sample_ready_o high.
     task reset_traffic();
       lvt_config configuration;
       bit [31:0] data;
       bit [31:0] build0;
       bit [31:0] build1;
       lvt_apb_req first;
+      int unsigned bubble_percent;
       build0 = {8'(build.num_states), 8'(build.num_slots), 8'(build.spc), 8'(build.num_channels)};
       build1 = {
         8'(build.decision_lanes),
@@ -303,18 +346,32 @@ package lvt_tests_pkg;
         env.apply_knobs(configuration);
         env.start_traffic(configuration, 1 << 20, 1);
         env.run_clocks(pick(200, 3000));
+        void'(env.post(1, slot_addr(0, SlotPeriod), 32'd77, 4'hF));
+        env.run_clocks(pick(0, 2));
 
         // Reset asserted between clock edges, released at a falling edge
         env.reset_request = 1;
         env.tick();
         env.run_clocks(pick(1, 6));
+        bubble_percent = env.driver.bubble_percent;
+        env.driver.bubble_percent = 0;
+        env.driver.bubbles_pending = 0;
+        env.apb.idle_percent = 0;
+        first = env.post(0, AddrId, 0, 0);
         env.vif.rst_ni = 1'b1;
         env.wait_out_of_reset();
-        first = env.post(0, AddrId, 0, 0);
+        if (!first.done) env.error("first read did not complete in the first clock out of reset");
         env.check_sample_ready();
+        env.driver.bubble_percent = bubble_percent;
         while (!first.done) env.tick();
         if (first.rdata != IdValue)
           env.error($sformatf("first read after reset 0x%08h", first.rdata));
+        if (env.scoreboard.words == 0 || env.scoreboard.accept_clock[0] != env.ready_clock) begin
+          env.error($sformatf(
+                    "first word after reset not accepted in clock %0d, the first with sample_ready_o",
+                    env.ready_clock
+                    ));
+        end
         env.read_check(AddrBuild0, build0, "BUILD0");
         env.read_check(AddrBuild1, build1, "BUILD1");
         env.read_check(AddrStatus, 32'h0, "STATUS after reset");
@@ -750,6 +807,196 @@ package lvt_tests_pkg;
       if (count == 0) env.error("no in-window trigger predicted");
     endtask
 
+
+    // SLOT WAKE AND SLOT SLEEP
+    // Slot 1 carries the protocol under test and slot 0 the other one, so
+    // both fit the small build. A commit while armed, in the middle of a
+    // slot 1 frame, wakes slot 1 (slot_wake) or sends it idle (slot_sleep).
+    // The model checks every record, and the frame log checks on its own
+    // that no record of slot 1 comes from the cut frame.
+    function lvt_config slot_pair(proto_e target);
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      configuration = new_config((target == PROTO_UART) ? PROTO_SPI : PROTO_UART, 0);
+      for (int unsigned s = 2; s < MaxSlots; s++) configuration.slots[s].proto = PROTO_OFF;
+      setup = configuration.slots[1];
+      setup.proto = target;
+      setup.traffic_roll = 1;
+      setup.glitch_percent = 0;
+      setup.error_percent = 0;
+      setup.drop_percent = 0;
+      if (setup.period_int < 40) begin
+        setup.period_int += 40;
+        setup.period_frac = 0;
+        setup.sample_int = setup.period_int / 2;
+      end
+      if (setup.half_min < 8) setup.half_min = 8;
+      if (setup.half_max < setup.half_min) setup.half_max = setup.half_min;
+      if (setup.word_bits < 8) setup.word_bits = 8;
+      configuration.finish();
+      configuration.bubble_percent = 0;
+      return configuration;
+    endfunction
+
+    // Condition 1 fires on every data instance of slot 1, and branch 1 of
+    // state 0 triggers on it. Holdoff stays at its minimum.
+    function void watch_slot_one(lvt_config configuration, bit watch);
+      for (int unsigned k = 0; k < build.num_conditions; k++) begin
+        configuration.cond[k].slot_mask[1] = 1'b0;
+        configuration.cond[k].cmp_mask[1]  = '0;
+      end
+      configuration.branch[0][1] = configuration.idle_branch();
+      if (!watch) return;
+      configuration.cmp[1][3] = '0;
+      configuration.cmp[1][3].enable = 1;
+      configuration.cmp[1][3].kind = CMP_MASK_EQ;
+      configuration.cmp[1][3].field = (configuration.slots[1].proto == PROTO_SPI) ? SPI_WORD :
+          UART_DATA;
+      configuration.cmp[1][3].occ_any = 1;
+      configuration.cond[1] = '0;
+      configuration.cond[1].enable = 1;
+      configuration.cond[1].slot_mask[1] = 1'b1;
+      configuration.cond[1].cmp_mask[1] = 4'b1000;
+      configuration.branch[0][1].enable = 1;
+      configuration.branch[0][1].kind = BR_COND;
+      configuration.branch[0][1].index = 1;
+      configuration.branch[0][1].window = WIN_NONE;
+      configuration.branch[0][1].action = ACT_TRIGGER;
+    endfunction
+
+    function lvt_bus_gen slot_gen(lvt_config configuration, int unsigned s, int unsigned frames,
+                                  bit logged);
+      int unsigned glitch_n[NumLines];
+      lvt_bus_gen gen;
+      for (int l = 0; l < NumLines; l++) begin
+        glitch_n[l] = configuration.glitch[configuration.slots[s].channel[l]];
+      end
+      if (configuration.slots[s].proto == PROTO_SPI) begin
+        if (logged) begin
+          lvt_logged_spi_gen spi;
+          spi = new(env.stim, configuration.slots[s], glitch_n);
+          gen = spi;
+        end else begin
+          lvt_spi_gen spi;
+          spi = new(env.stim, configuration.slots[s], glitch_n);
+          gen = spi;
+        end
+      end else begin
+        if (logged) begin
+          lvt_logged_uart_gen uart;
+          uart = new(env.stim, configuration.slots[s], glitch_n);
+          gen  = uart;
+        end else begin
+          lvt_uart_gen uart;
+          uart = new(env.stim, configuration.slots[s], glitch_n);
+          gen  = uart;
+        end
+      end
+      gen.frames_left = frames;
+      env.gens.push_back(gen);
+      return gen;
+    endfunction
+
+    function void frame_log(lvt_bus_gen gen, ref longint unsigned starts[$],
+                            ref longint unsigned ends[$]);
+      lvt_logged_uart_gen uart;
+      lvt_logged_spi_gen spi;
+      if ($cast(uart, gen)) begin
+        starts = uart.starts;
+        ends = uart.ends;
+      end else if ($cast(spi, gen)) begin
+        starts = spi.starts;
+        ends = spi.ends;
+      end
+    endfunction
+
+    // Waits for a slot 1 frame that has run for a quarter of its length,
+    // then commits. Returns the first sample of the new epoch and the end
+    // of the cut frame, or 0 when the commit did not fall inside a frame.
+    task commit_mid_frame(lvt_bus_gen gen, output longint unsigned first_sample,
+                          output longint unsigned frame_end);
+      longint unsigned starts[$];
+      longint unsigned ends[$];
+      longint unsigned now;
+      bit found;
+      found = 0;
+      while (!found && gen.frames_left > 0) begin
+        env.tick();
+        frame_log(gen, starts, ends);
+        now = env.scoreboard.words * build.spc;
+        foreach (starts[i]) begin
+          if (now > starts[i] + (ends[i] - starts[i]) / 4 && now + 4 * build.spc < ends[i])
+            found = 1;
+        end
+      end
+      env.arm();
+      first_sample = env.scoreboard.flush_words * build.spc;
+      frame_end = 0;
+      frame_log(gen, starts, ends);
+      foreach (starts[i]) begin
+        if (first_sample > starts[i] && first_sample < ends[i]) frame_end = ends[i];
+      end
+    endtask
+
+    // Records of slot 1 from sample first to sample last, from the acquisition memory
+    function int unsigned slot_one_records(longint unsigned first, longint unsigned last);
+      int unsigned count;
+      count = 0;
+      foreach (env.acq.entries[i]) begin
+        if (env.acq.entries[i].record.source == 1 &&
+            env.acq.entries[i].record.timestamp >= first &&
+            env.acq.entries[i].record.timestamp <= last)
+          count++;
+      end
+      return count;
+    endfunction
+
+    task slot_change(bit wake);
+      lvt_config configuration;
+      lvt_bus_gen target;
+      longint unsigned first_sample;
+      longint unsigned frame_end;
+      int unsigned cut;
+      int unsigned after;
+      string name;
+      name = wake ? "slot_wake" : "slot_sleep";
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 4); index++) begin
+        configuration = slot_pair(alternate(index));
+        frequent_trigger(configuration, build.spc);
+        watch_slot_one(configuration, !wake);
+        arm_config(configuration);
+        env.acq.entries.delete();
+        env.acq.depth = 1 << 20;
+        void'(slot_gen(configuration, 0, 1 << 20, 0));
+        target = slot_gen(configuration, 1, plusarg("FRAMES", 40), 1);
+        env.run_clocks(pick(50, 400));
+
+        // The new tree is in the shadows before the frame is chosen
+        watch_slot_one(configuration, wake);
+        env.write_config(configuration, 1);
+        commit_mid_frame(target, first_sample, frame_end);
+        while (target.frames_left > 0) env.tick();
+        env.drain();
+        if (frame_end == 0) begin
+          env.error($sformatf("%s: the commit at sample %0d fell outside every slot 1 frame", name,
+                              first_sample));
+          continue;
+        end
+        cut = slot_one_records(first_sample, frame_end);
+        after = slot_one_records(frame_end + 1, 64'hFFFF_FFFF_FFFF);
+        $display("%s %s: commit at sample %0d inside a frame ending at %0d, %0d later records of slot 1",
+                 name, configuration.slots[1].proto.name(), first_sample, frame_end, after);
+        if (cut != 0) begin
+          env.error($sformatf("%s: %0d records of slot 1 from the frame cut at sample %0d", name,
+                              cut, first_sample));
+        end
+        // A UART slot may wait out every later gap, because its first frame needs an idle line
+        if (wake && after == 0 && configuration.slots[1].proto == PROTO_SPI)
+          env.error("slot_wake: slot 1 never triggered after waking");
+        if (!wake && after != 0) env.error("slot_sleep: slot 1 triggered while idle");
+      end
+    endtask
+
     // DISPATCH
     task run(string name);
       env.reset_dut(4);
@@ -770,6 +1017,8 @@ package lvt_tests_pkg;
         "event_holdoff": event_holdoff();
         "holdoff_gap": holdoff_gap();
         "wide_limits": wide_limits();
+        "slot_wake": slot_change(1);
+        "slot_sleep": slot_change(0);
         default: begin
           $display("FAIL %s (unknown test)", name);
           $fatal(1, "unknown test");
