@@ -40,7 +40,8 @@ those of the model after the last word whose sequencer result is in the
 output stage, which is 10 clocks after the accept clock of the following
 word, or the state set by a commit or DISARM from the clock after it. The
 slot run bits are computed in the testbench from the committed register
-image. A STATUS read follows every ARM write.
+image and are compared only in runs with ``+RUN_BITS``. A STATUS read follows
+every ARM write.
 
 Configurations are drawn by one ``randomize()`` call each, with weighted
 constraints over the whole specified range: every comparator kind, field

@@ -2154,6 +2154,7 @@ package lvt_tb_pkg;
     status_entry_t status_now;
     bit [MaxSlots-1:0] run_slots;
     longint unsigned status_reads;
+    longint unsigned status_lagging;  // reads while the output stage trails the model
 
     function new(lvt_build_t build);
       this.build = build;
@@ -2633,6 +2634,9 @@ package lvt_tb_pkg;
       expected = scoreboard.expected_status(req.clock);
       compared = $test$plusargs("RUN_BITS") ? 32'hFFFF_FFFF : 32'hFFFF_F0FF;
       scoreboard.status_reads++;
+      if (expected[1:0] != scoreboard.model.arm_state() ||
+          expected[6:4] != scoreboard.model.seq_state())
+        scoreboard.status_lagging++;
       if ((req.rdata & compared) != (expected & compared)) begin
         error($sformatf(
               "STATUS 0x%08h in clock %0d, expected 0x%08h (arm state, state, slots in RUN)",
@@ -2988,8 +2992,9 @@ package lvt_tb_pkg;
           "stimulus: %0d UART frames, %0d SPI frames, %0d with errors, %0d glitches, %0d bubbles (%0d after late edges)",
           frames_uart, frames_spi, frame_errors, glitches, driver.bubbles, driver.late_bubbles);
       $display("longest UART periods (samples per bit):%s", text);
-      $display("control: %0d commits, %0d disarms, %0d records captured, %0d STATUS reads, %0d clocks",
-               commits, disarms, acq.captured, scoreboard.status_reads, clock);
+      $display(
+          "control: %0d commits, %0d disarms, %0d records captured, %0d STATUS reads (%0d behind the model), %0d clocks",
+          commits, disarms, acq.captured, scoreboard.status_reads, scoreboard.status_lagging, clock);
       scoreboard.report();
     endfunction
 
