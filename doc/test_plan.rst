@@ -89,6 +89,8 @@ slot_wake              a commit while armed wakes an idle slot in the middle of 
                        slot restarts
 slot_sleep             a commit while armed sends a running slot idle in the middle of a frame,
                        and the idle slot gives no record
+status_poll            back-to-back STATUS reads through triggers, holdoffs and re-arms, some of
+                       them while the output stage trails the model
 =====================  ========================================================================
 
 ``dv/tests/tests_known.list`` holds tests that fail until parts now being

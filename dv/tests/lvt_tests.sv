@@ -997,6 +997,33 @@ package lvt_tests_pkg;
       end
     endtask
 
+    // STATUS POLLED DURING TRAFFIC
+    // Back-to-back STATUS reads while frequent triggers, holdoffs and
+    // re-arms pass through the pipeline, so many reads fall in the clocks in
+    // which the sequencer output stage still trails the model.
+    task status_poll();
+      lvt_config configuration;
+      bit [31:0] data;
+      for (int unsigned index = 0; index < plusarg("CONFIGS", 4); index++) begin
+        configuration = new_config(alternate(index), 0);
+        configuration.finish();
+        frequent_trigger(configuration, pick(build.spc, 4 * build.spc));
+        configuration.single_shot = (index % 4 == 3);
+        arm_config(configuration);
+        env.apb.idle_percent = 0;
+        env.start_traffic(configuration, plusarg("FRAMES", 60), 1);
+        while (!env.traffic_done()) begin
+          env.read(AddrStatus, data);
+          if (configuration.single_shot && data[1:0] == ARM_DONE) env.arm();
+        end
+        env.run_traffic();
+      end
+      $display("STATUS: %0d reads, %0d while the output stage trailed the model",
+               env.scoreboard.status_reads, env.scoreboard.status_lagging);
+      if (env.scoreboard.status_lagging == 0)
+        env.error("no STATUS read fell where the output stage trails the model");
+    endtask
+
     // DISPATCH
     task run(string name);
       env.reset_dut(4);
@@ -1019,6 +1046,7 @@ package lvt_tests_pkg;
         "wide_limits": wide_limits();
         "slot_wake": slot_change(1);
         "slot_sleep": slot_change(0);
+        "status_poll": status_poll();
         default: begin
           $display("FAIL %s (unknown test)", name);
           $fatal(1, "unknown test");
