@@ -2709,7 +2709,7 @@ package lvt_tb_pkg;
         error($sformatf("%s: read 0x%08h at 0x%03h, expected 0x%08h", what, data, addr, expected));
     endtask
 
-    // Every commit is followed by a STATUS read, which checks the slot run bits
+    // Every ARM write is followed by a checked STATUS read
     task arm();
       bit [31:0] data;
       write(AddrCtrl, CtrlArm);

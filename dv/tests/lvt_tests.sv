@@ -839,7 +839,7 @@ package lvt_tests_pkg;
     endfunction
 
     // Condition 1 fires on every data instance of slot 1, and branch 1 of
-    // state 0 triggers on it. Holdoff stays at its minimum.
+    // state 0 triggers on it.
     function void watch_slot_one(lvt_config configuration, bit watch);
       for (int unsigned k = 0; k < build.num_conditions; k++) begin
         configuration.cond[k].slot_mask[1] = 1'b0;
