@@ -606,9 +606,9 @@ package lvt_tb_pkg;
           0 := 1
         };
         br_window[st][b] dist {
-          WIN_NONE := 6,
+          WIN_NONE   := 6,
           WIN_WITHIN := 2,
-          WIN_AFTER := 2
+          WIN_AFTER  := 2
         };
         br_window_timer[st][b] < num_timers;
         br_action[st][b] dist {
@@ -676,11 +676,11 @@ package lvt_tb_pkg;
         qual_clock_draw[q] < num_channels;
         qual_data_draw[q] < num_channels;
         qual_setup_draw[q] dist {
-          [0 : 12] :/ 85,
+          [ 0 :  12] :/ 85,
           [13 : 255] :/ 15
         };
         qual_hold_draw[q] dist {
-          [0 : 12] :/ 85,
+          [ 0 :  12] :/ 85,
           [13 : 255] :/ 15
         };
         qual_min_draw[q] dist {
@@ -773,7 +773,7 @@ package lvt_tb_pkg;
     endfunction
 
     function void post_randomize();
-      idle_next = 0;
+      idle_next   = 0;
       states_used = 1 + states_roll % num_states;
     endfunction
 
@@ -809,7 +809,7 @@ package lvt_tb_pkg;
 
     // CHANNEL ALLOCATION
     function void allocate_channels();
-      int unsigned order  [$];
+      int unsigned order[$];
       int unsigned next;
       int unsigned needed;
       int unsigned held;
@@ -1018,7 +1018,7 @@ package lvt_tb_pkg;
       int unsigned st;
       int unsigned b;
       st = (idle_next / NumBranches) % build.num_states;
-      b = idle_next % NumBranches;
+      b  = idle_next % NumBranches;
       idle_next++;
       entry = '0;
       entry.kind = BR_COND;
@@ -2183,8 +2183,8 @@ package lvt_tb_pkg;
       pending.delete();
       flushed = 0;
       status_queue.delete();
-      status_now = '{from: 0, arm: ARM_DISARMED, state: 0};
-      run_slots = '0;
+      status_now = '{from : 0, arm: ARM_DISARMED, state: 0};
+      run_slots  = '0;
     endfunction
 
     function string show(lvt_exp_record_t record);
@@ -2248,7 +2248,8 @@ package lvt_tb_pkg;
     // A commit or DISARM in clock w drops the results of older words still
     // in flight and shows its own state from clock w + 1.
     function void status_restart(longint unsigned clock);
-      while (status_queue.size() > 0 && status_queue[$].from > clock) void'(status_queue.pop_back());
+      while (status_queue.size() > 0 && status_queue[$].from > clock)
+      void'(status_queue.pop_back());
       status_after(clock + 1);
     endfunction
 
@@ -2994,7 +2995,8 @@ package lvt_tb_pkg;
       $display("longest UART periods (samples per bit):%s", text);
       $display(
           "control: %0d commits, %0d disarms, %0d records captured, %0d STATUS reads (%0d behind the model), %0d clocks",
-          commits, disarms, acq.captured, scoreboard.status_reads, scoreboard.status_lagging, clock);
+          commits, disarms, acq.captured, scoreboard.status_reads, scoreboard.status_lagging,
+          clock);
       scoreboard.report();
     endfunction
 

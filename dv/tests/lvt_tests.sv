@@ -8,7 +8,7 @@ package lvt_tests_pkg;
   // after the frame is scheduled. Glitches must be off on the logged line.
   class lvt_logged_uart_gen extends lvt_uart_gen;
     longint unsigned starts[$];
-    longint unsigned ends[$];
+    longint unsigned ends  [$];
 
     function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
       super.new(stim, setup, glitch_n);
@@ -25,7 +25,7 @@ package lvt_tests_pkg;
 
   class lvt_logged_spi_gen extends lvt_spi_gen;
     longint unsigned starts[$];
-    longint unsigned ends[$];
+    longint unsigned ends  [$];
 
     function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
       super.new(stim, setup, glitch_n);
@@ -828,7 +828,7 @@ package lvt_tests_pkg;
       if (setup.period_int < 40) begin
         setup.period_int += 40;
         setup.period_frac = 0;
-        setup.sample_int = setup.period_int / 2;
+        setup.sample_int  = setup.period_int / 2;
       end
       if (setup.half_min < 8) setup.half_min = 8;
       if (setup.half_max < setup.half_min) setup.half_max = setup.half_min;
@@ -867,7 +867,7 @@ package lvt_tests_pkg;
     function lvt_bus_gen slot_gen(lvt_config configuration, int unsigned s, int unsigned frames,
                                   bit logged);
       int unsigned glitch_n[NumLines];
-      lvt_bus_gen gen;
+      lvt_bus_gen  gen;
       for (int l = 0; l < NumLines; l++) begin
         glitch_n[l] = configuration.glitch[configuration.slots[s].channel[l]];
       end
@@ -900,13 +900,13 @@ package lvt_tests_pkg;
     function void frame_log(lvt_bus_gen gen, ref longint unsigned starts[$],
                             ref longint unsigned ends[$]);
       lvt_logged_uart_gen uart;
-      lvt_logged_spi_gen spi;
+      lvt_logged_spi_gen  spi;
       if ($cast(uart, gen)) begin
         starts = uart.starts;
-        ends = uart.ends;
+        ends   = uart.ends;
       end else if ($cast(spi, gen)) begin
         starts = spi.starts;
-        ends = spi.ends;
+        ends   = spi.ends;
       end
     endfunction
 
@@ -978,17 +978,21 @@ package lvt_tests_pkg;
         while (target.frames_left > 0) env.tick();
         env.drain();
         if (frame_end == 0) begin
-          env.error($sformatf("%s: the commit at sample %0d fell outside every slot 1 frame", name,
-                              first_sample));
+          env.error(
+              $sformatf(
+              "%s: the commit at sample %0d fell outside every slot 1 frame", name, first_sample));
           continue;
         end
-        cut = slot_one_records(first_sample, frame_end);
+        cut   = slot_one_records(first_sample, frame_end);
         after = slot_one_records(frame_end + 1, 64'hFFFF_FFFF_FFFF);
-        $display("%s %s: commit at sample %0d inside a frame ending at %0d, %0d later records of slot 1",
-                 name, configuration.slots[1].proto.name(), first_sample, frame_end, after);
+        $display(
+            "%s %s: commit at sample %0d inside a frame ending at %0d, %0d later records of slot 1",
+            name, configuration.slots[1].proto.name(), first_sample, frame_end, after);
         if (cut != 0) begin
-          env.error($sformatf("%s: %0d records of slot 1 from the frame cut at sample %0d", name,
-                              cut, first_sample));
+          env.error(
+              $sformatf(
+              "%s: %0d records of slot 1 from the frame cut at sample %0d", name, cut, first_sample
+              ));
         end
         // A UART slot may wait out every later gap, because its first frame needs an idle line
         if (wake && after == 0 && configuration.slots[1].proto == PROTO_SPI)
