@@ -424,6 +424,12 @@ every other field.
   of width 10 only, and the five prefix lanes are not part of it. An address
   without lanes of width 10 yields no decision.
 
+A comparator that has decided its value before the format is known waits, and
+later bits of the instance do not change the result. Its event, if it matches,
+is at the position of the ``CAN_IDE`` lane or of the fifth address bit. The
+instance of either field starts at its first lane, so the level is cleared
+there even when the format later disagrees.
+
 At a deciding bit that matches, the comparator emits an event at that bit's
 position and sets its level. A mismatch emits nothing. Bits after the deciding
 bit are ignored. An instance ended by a frame start or an abort before its

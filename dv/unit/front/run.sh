@@ -32,16 +32,33 @@ verilator --lint-only -Wall -Irtl --top-module lvt_rst_sync rtl/lvt_rst_sync.sv 
 result $? "lint lvt_rst_sync"
 
 # SIMULATION
-for build in large small; do
+# The two builds compile side by side, one core each, as single C++ files
+# without optimization.
+build() {
+  local build=$1 params
   case $build in
     large) params="-GNUM_CHANNELS=16 -GSPC=16 -GNUM_SLOTS=4" ;;
     small) params="-GNUM_CHANNELS=4 -GSPC=8 -GNUM_SLOTS=2" ;;
   esac
-  dir="build/front-$build"
+  local dir="build/front-$build"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Irtl --top-module tb_front \
+  # shellcheck disable=SC2086
+  verilator --binary --timing --assert -j 1 -Wno-fatal -Irtl --top-module tb_front \
     --x-assign unique --x-initial unique $params -GCLOCKS="$clocks" \
-    -Mdir "$dir" -o Vtb_front $rtl $tb > "$dir/build.log" 2>&1; then
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0" \
+    -Mdir "$dir" -o Vtb_front $rtl $tb > "$dir/build.log" 2>&1
+  echo $? > "$dir/build.status"
+}
+
+for build in large small; do
+  rm -f "build/front-$build/build.status"
+  build "$build" &
+done
+wait
+
+for build in large small; do
+  dir="build/front-$build"
+  if [ "$(cat "$dir/build.status" 2>/dev/null)" != 0 ]; then
     cat "$dir/build.log"
     result 1 "build $build"
     continue

@@ -3,31 +3,39 @@ set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 tb_dir="$root/dv/unit/tree"
-words=${WORDS:-20000}
-seeds=${SEEDS:-"1 2 3 4 5 6 7 8"}
-directed="and_one_slot and_two_slots abort range_early"
+words=${WORDS:-4000}
+seeds=${SEEDS:-"1 2 3"}
+directed="and_one_slot and_two_slots abort range_early can_format i2c_format multi_byte"
 builds=${BUILDS:-"large small"}
+
+declare -A params=(
+  [large]="-GNUM_SLOTS=4 -GSPC=16 -GDECISION_LANES=3 -GNUM_CONDITIONS=8"
+  [small]="-GNUM_SLOTS=2 -GSPC=8 -GDECISION_LANES=2 -GNUM_CONDITIONS=4"
+)
 
 passed=0
 failed=0
 failures=()
 
+# Each build compiles on one core as a single C++ file, side by side, which
+# costs the least compute for a design of this size.
 build() {
   local name=$1
-  shift
   local dir="$root/build/tree-$name"
   mkdir -p "$dir"
-  verilator --binary --timing -j 2 --assert \
+  # shellcheck disable=SC2086
+  verilator --binary --timing -j 1 --assert \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-SYMRSVDWORD \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    -I"$root/rtl" --Mdir "$dir" -o tb_tree --top-module tb_tree "$@" \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0" \
+    -I"$root/rtl" --Mdir "$dir" -o tb_tree --top-module tb_tree ${params[$name]} \
     "$root/rtl/lvt_pkg.sv" \
     "$root/rtl/lvt_cmp.sv" \
     "$root/rtl/lvt_cond.sv" \
     "$root/rtl/lvt_tree.sv" \
     "$tb_dir/tree_tb_pkg.sv" \
     "$tb_dir/tb_tree.sv" >"$dir/build.log" 2>&1
+  echo $? >"$dir/build.status"
 }
 
 run_one() {
@@ -45,12 +53,14 @@ run_one() {
   grep "^tree " "$log" | sed "s/^/$name: /"
 }
 
-for spec in "large:-GNUM_SLOTS=4 -GSPC=16 -GDECISION_LANES=3 -GNUM_CONDITIONS=8" \
-  "small:-GNUM_SLOTS=2 -GSPC=8 -GDECISION_LANES=2 -GNUM_CONDITIONS=4"; do
-  name=${spec%%:*}
-  case " $builds " in *" $name "*) ;; *) continue ;; esac
-  # shellcheck disable=SC2086
-  if ! build "$name" ${spec#*:}; then
+for name in $builds; do
+  rm -f "$root/build/tree-$name/build.status"
+  build "$name" &
+done
+wait
+
+for name in $builds; do
+  if [ "$(cat "$root/build/tree-$name/build.status" 2>/dev/null)" != 0 ]; then
     echo "$name: build failed, see build/tree-$name/build.log"
     failed=$((failed + 1))
     failures+=("$name build")

@@ -158,9 +158,10 @@ module tb_tree
              cfg.cond[cond].enable, cfg.cond[cond].top_and, cfg.cond[cond].slot_mask,
              cfg.cond[cond].cmp_mask, cfg.cond[cond].slot_and, cfg.cond[cond].qual_mask);
     foreach (cfg.cmp[s, c]) begin
-      $display("cmp %0d.%0d: en %0d kind %0d id %0d any %0d occ %0d a %h b %h", s, c,
+      $display("cmp %0d.%0d: en %0d kind %0d id %0d any %0d occ %0d fmt %0d a %h b %h", s, c,
                cfg.cmp[s][c].enable, cfg.cmp[s][c].kind, cfg.cmp[s][c].field,
-               cfg.cmp[s][c].occ_any, cfg.cmp[s][c].occurrence, cfg.cmp[s][c].a, cfg.cmp[s][c].b);
+               cfg.cmp[s][c].occ_any, cfg.cmp[s][c].occurrence, cfg.cmp[s][c].format,
+               cfg.cmp[s][c].a, cfg.cmp[s][c].b);
     end
   endfunction
 
@@ -239,6 +240,10 @@ module tb_tree
     for (int unsigned i = 0; i < Latency; i++) pipe[i] = new();
     drive(idle, cfg, 1'b1);
     repeat (3) @(negedge clk);
+
+    // one idle clock out of reset loads the configuration flops
+    drive(idle, cfg, 1'b0);
+    @(negedge clk);
     fire_time.delete();
     fire_cond.delete();
     fire_source.delete();
@@ -262,14 +267,52 @@ module tb_tree
     return cc;
   endfunction
 
-  task automatic run_stream(stream_t st, config_t cfg);
+  // STEPS
+  // Tests only queue their words, and one loop plays them, so the clocked code
+  // is compiled once.
+  word_t step_word[$];
+  config_t step_cfg[$];
+  bit step_reset[$];
+
+  function automatic void push(word_t w, config_t cfg, bit in_reset);
+    step_word.push_back(w);
+    step_cfg.push_back(cfg);
+    step_reset.push_back(in_reset);
+  endfunction
+
+  function automatic void queue_stream(stream_t st, config_t cfg);
     word_t idle = new();
     idle.valid = 1'b0;
-    start(cfg);
     st.pad(Latency + 1);
-    foreach (st.words[i]) cycle(st.words[i], cfg, 1'b0);
-    repeat (Latency) cycle(idle, cfg, 1'b0);
+    foreach (st.words[i]) push(st.words[i], cfg, 1'b0);
+    repeat (Latency) push(idle, cfg, 1'b0);
+  endfunction
+
+  task automatic play();
+    if (step_word.size() == 0) return;
+    start(step_cfg[0]);
+    foreach (step_word[i]) cycle(step_word[i], step_cfg[i], step_reset[i]);
   endtask
+
+  // EXPECTED FIRES
+  class expectation;
+    int unsigned cond;
+    int unsigned times[$];
+    int unsigned sources[$];
+    field_id_e ids[$];
+  endclass
+
+  expectation expected[$];
+
+  function automatic void expect_later(int unsigned cond, int unsigned times[$],
+                                       int unsigned src[$], field_id_e ids[$]);
+    expectation e = new();
+    e.cond = cond;
+    e.times = times;
+    e.sources = src;
+    e.ids = ids;
+    expected.push_back(e);
+  endfunction
 
   // Every fire of a listed condition must be in the hand list, and the list must be seen whole.
   function automatic void expect_fires(int unsigned cond, int unsigned times[$],
@@ -304,7 +347,7 @@ module tb_tree
   // Spacing 6 is the decision floor, so no word carries more lanes than the build has.
   localparam int unsigned Gap = 6;
 
-  task automatic test_and_one_slot();
+  function automatic void test_and_one_slot();
     config_t cfg = new();
     stream_t st = new();
     int unsigned t = 2;
@@ -332,11 +375,11 @@ module tb_tree
     t = st.add_field(0, t + 1, Gap, SPI_WORD, 0, 8, 1'b1, 32'h13, 8) + Gap;
     void'(st.add_field(0, t, Gap, SPI_WORD, 1, 8, 1'b1, 32'h34, 8));
 
-    run_stream(st, cfg);
-    expect_fires(0, '{hit}, '{0}, '{SPI_WORD});
-  endtask
+    queue_stream(st, cfg);
+    expect_later(0, '{hit}, '{0}, '{SPI_WORD});
+  endfunction
 
-  task automatic test_and_two_slots();
+  function automatic void test_and_two_slots();
     config_t cfg = new();
     stream_t st = new();
     int unsigned hit;
@@ -363,11 +406,11 @@ module tb_tree
     t = st.add_field(1, t + 2, Gap, UART_DATA, 0, 8, 1'b0, 32'h00, 8) + Gap;
     void'(st.add_field(1, t, Gap, UART_DATA, 1, 8, 1'b0, 32'h34, 8));
 
-    run_stream(st, cfg);
-    expect_fires(1, '{hit}, '{1}, '{UART_DATA});
-  endtask
+    queue_stream(st, cfg);
+    expect_later(1, '{hit}, '{1}, '{UART_DATA});
+  endfunction
 
-  task automatic test_abort();
+  function automatic void test_abort();
     config_t cfg = new();
     stream_t st = new();
     int unsigned t = 1;
@@ -408,13 +451,13 @@ module tb_tree
     t = st.add_field(0, t + 1, Gap, SPI_WORD, 0, 8, 1'b1, 32'h12, 8);
     st.add_marker(0, t, 1'b0, 1'b1, BITRATE_ERR);
 
-    run_stream(st, cfg);
-    expect_fires(0, '{}, '{}, '{});
-    expect_fires(1, '{early}, '{0}, '{SPI_WORD});
-    expect_fires(2, '{qual_hit}, '{4}, '{QUAL0});
-  endtask
+    queue_stream(st, cfg);
+    expect_later(0, '{}, '{}, '{});
+    expect_later(1, '{early}, '{0}, '{SPI_WORD});
+    expect_later(2, '{qual_hit}, '{4}, '{QUAL0});
+  endfunction
 
-  task automatic test_range_early();
+  function automatic void test_range_early();
     config_t cfg = new();
     stream_t st = new();
     int unsigned t = 0;
@@ -449,18 +492,226 @@ module tb_tree
     late_msb = t + 2 * Gap;
     void'(st.add_field(0, t, Gap, SPI_WORD, 3, 8, 1'b1, 32'h4C, 8));
 
-    run_stream(st, cfg);
-    expect_fires(0, '{in_msb, in_lsb}, '{0, 0}, '{SPI_WORD, SPI_WORD});
-    expect_fires(1, '{out_msb, out_late}, '{0, 0}, '{SPI_WORD, SPI_WORD});
-    expect_fires(2, '{late_msb}, '{0}, '{SPI_WORD});
-  endtask
+    queue_stream(st, cfg);
+    expect_later(0, '{in_msb, in_lsb}, '{0, 0}, '{SPI_WORD, SPI_WORD});
+    expect_later(1, '{out_msb, out_late}, '{0, 0}, '{SPI_WORD, SPI_WORD});
+    expect_later(2, '{late_msb}, '{0}, '{SPI_WORD});
+  endfunction
+
+  // Places a CAN frame from its start of frame up to the bit after the
+  // identifier fields. Returns the times of the IDE bit and of ID0.
+  function automatic void can_frame(stream_t st, int unsigned s, int unsigned t, bit [28:0] id,
+                                    bit extended, bit abort_early, output int unsigned ide_t,
+                                    output int unsigned id0_t);
+    st.add_marker(s, t, 1'b1, 1'b0, FIELD_NONE);
+    st.add_lane(s, t, CAN_SOF, 0, 1'b0, 0, 0, 1'b1, 1'b1);
+    for (int unsigned i = 0; i < 11; i++) begin
+      st.add_lane(s, t + (1 + i) * Gap, CAN_ID, 0, id[28-i], 28 - i, 28, i == 0, 1'b0);
+    end
+    ide_t = t + 13 * Gap;
+    id0_t = ide_t;
+    if (abort_early) begin
+      st.add_marker(s, t + 12 * Gap, 1'b0, 1'b1, CAN_STUFF_ERR);
+      return;
+    end
+    st.add_lane(s, ide_t, CAN_IDE, 0, extended, 0, 0, 1'b1, 1'b1);
+    if (extended) begin
+      for (int unsigned i = 0; i < 18; i++) begin
+        id0_t = ide_t + (1 + i) * Gap;
+        st.add_lane(s, id0_t, CAN_ID, 0, id[17-i], 17 - i, 28, 1'b0, i == 17);
+      end
+    end
+    st.add_lane(s, id0_t + Gap, CAN_RTR, 0, 1'b0, 0, 0, 1'b1, 1'b1);
+  endfunction
+
+  function automatic void one_leaf_conditions(config_t cfg, int unsigned s);
+    for (int unsigned k = 0; k < NumComparators; k++) begin
+      cfg.cond[k].enable = 1'b1;
+      cfg.cond[k].slot_mask[s] = 1'b1;
+      cfg.cond[k].cmp_mask[s] = 4'(1 << k);
+    end
+  endfunction
+
+  function automatic void test_can_format();
+    config_t cfg = new();
+    stream_t st = new();
+    int unsigned t = 1;
+    int unsigned ide[5];
+    int unsigned id0[5];
+    cfg.cmp[0][0] = make_cmp(CMP_MASK_EQ, CAN_ID, 1'b1, 0, 32'h123, 32'h7FF);
+    cfg.cmp[0][1] = make_cmp(CMP_MASK_EQ, CAN_ID, 1'b1, 0, 32'h123_4567, 32'h1FFF_FFFF);
+    cfg.cmp[0][1].format = 1'b1;
+    cfg.cmp[0][2] = make_cmp(CMP_MASK_EQ, CAN_ID, 1'b1, 0, 32'h456, 32'h7FF);
+    cfg.cmp[0][3] = make_cmp(CMP_IN_RANGE, CAN_ID, 1'b0, 0, 32'h0, 32'h1FFF_FFFF);
+    cfg.cmp[0][3].format = 1'b1;
+    one_leaf_conditions(cfg, 0);
+
+    // standard 0x123: decided at ID18, reported at IDE
+    can_frame(st, 0, t, 29'h123 << 18, 1'b0, 1'b0, ide[0], id0[0]);
+    t = id0[0] + 4 * Gap;
+
+    // extended 0x1234567: decided at ID0, and the range at its first bit waits for IDE
+    can_frame(st, 0, t, 29'h123_4567, 1'b1, 1'b0, ide[1], id0[1]);
+    t = id0[1] + 4 * Gap;
+
+    // standard 0x123 cut by a stuff error before IDE
+    can_frame(st, 0, t, 29'h123 << 18, 1'b0, 1'b1, ide[2], id0[2]);
+    t = id0[2] + 4 * Gap;
+
+    // extended with base 0x123 does not match the standard format
+    can_frame(st, 0, t, (29'h123 << 18) | 29'h2_AAAA, 1'b1, 1'b0, ide[3], id0[3]);
+    t = id0[3] + 4 * Gap;
+
+    // standard 0x456
+    can_frame(st, 0, t, 29'h456 << 18, 1'b0, 1'b0, ide[4], id0[4]);
+
+    queue_stream(st, cfg);
+    expect_later(0, '{ide[0]}, '{0}, '{CAN_ID});
+    expect_later(1, '{id0[1]}, '{0}, '{CAN_ID});
+    expect_later(2, '{ide[4]}, '{0}, '{CAN_ID});
+    expect_later(3, '{ide[1], ide[3]}, '{0, 0}, '{CAN_ID, CAN_ID});
+  endfunction
+
+  // Places an address of 7 bits (ten_bit 0) or 10 bits after a START or
+  // repeated START at t. Returns the time after the last lane and the times of
+  // the fifth address bit, A8 and A0. A count below 7 cuts the address there.
+  function automatic int unsigned i2c_address(stream_t st, int unsigned s, int unsigned t,
+                                               bit restart, bit ten_bit, bit [9:0] address,
+                                               bit read, int unsigned count,
+                                               output int unsigned fifth_t,
+                                               output int unsigned a8_t, output int unsigned a0_t);
+    bit [4:0] prefix = 5'b11110;
+    st.add_marker(s, t, 1'b1, 1'b0, restart ? I2C_RESTART : I2C_START);
+    t = t + Gap;
+    fifth_t = t + 4 * Gap;
+    a8_t = 0;
+    a0_t = 0;
+    if (!ten_bit) begin
+      for (int unsigned i = 0; i < count; i++) begin
+        st.add_lane(s, t, I2C_ADDR, 0, address[6-i], 6 - i, 6, i == 0, i == 6);
+        a0_t = t;
+        t = t + Gap;
+      end
+      if (count < 7) return t;
+    end else begin
+      for (int unsigned i = 0; i < 5; i++) begin
+        st.add_lane(s, t, I2C_ADDR, 0, prefix[4-i], 6 - i, 6, i == 0, 1'b0);
+        t = t + Gap;
+      end
+      st.add_lane(s, t, I2C_ADDR, 0, address[9], 9, 9, 1'b0, 1'b0);
+      t = t + Gap;
+      a8_t = t;
+      st.add_lane(s, t, I2C_ADDR, 0, address[8], 8, 9, 1'b0, 1'b0);
+      t = t + Gap;
+    end
+    st.add_lane(s, t, I2C_RW, 0, read, 0, 0, 1'b1, 1'b1);
+    st.add_lane(s, t + Gap, I2C_ACK, 0, 1'b0, 0, 0, 1'b1, 1'b1);
+    t = t + 2 * Gap;
+    if (ten_bit && !read) begin
+      for (int unsigned i = 0; i < 8; i++) begin
+        st.add_lane(s, t, I2C_ADDR, 0, address[7-i], 7 - i, 9, 1'b0, i == 7);
+        a0_t = t;
+        t = t + Gap;
+      end
+      st.add_lane(s, t, I2C_ACK, 1, 1'b0, 0, 0, 1'b1, 1'b1);
+      t = t + Gap;
+    end
+    return t;
+  endfunction
+
+  function automatic void test_i2c_format();
+    config_t cfg = new();
+    stream_t st = new();
+    int unsigned s = NS - 1;
+    int unsigned t = 1;
+    int unsigned fifth[5];
+    int unsigned a8[5];
+    int unsigned a0[5];
+    cfg.cmp[s][0] = make_cmp(CMP_MASK_EQ, I2C_ADDR, 1'b1, 0, 32'h50, 32'h7F);
+    cfg.cmp[s][1] = make_cmp(CMP_MASK_EQ, I2C_ADDR, 1'b1, 0, 32'h2A5, 32'h3FF);
+    cfg.cmp[s][1].format = 1'b1;
+    cfg.cmp[s][2] = make_cmp(CMP_MASK_EQ, I2C_ADDR, 1'b0, 0, 32'h200, 32'h300);
+    cfg.cmp[s][2].format = 1'b1;
+    cfg.cmp[s][3] = make_cmp(CMP_MASK_EQ, I2C_ADDR, 1'b1, 0, 32'h0, 32'h0);
+    one_leaf_conditions(cfg, s);
+
+    // 7-bit 0x50 write
+    t = i2c_address(st, s, t, 1'b0, 1'b0, 10'h50, 1'b0, 7, fifth[0], a8[0], a0[0]);
+    st.add_marker(s, t + Gap, 1'b0, 1'b0, I2C_STOP);
+    t = t + 3 * Gap;
+
+    // 10-bit 0x2A5 write, then a repeated START and the 10-bit read header
+    t = i2c_address(st, s, t, 1'b0, 1'b1, 10'h2A5, 1'b0, 7, fifth[1], a8[1], a0[1]) + Gap;
+    t = i2c_address(st, s, t, 1'b1, 1'b1, 10'h2A5, 1'b1, 7, fifth[2], a8[2], a0[2]);
+    void'(st.add_field(s, t, Gap, I2C_DATA, 0, 8, 1'b1, 32'h5A, 8));
+    t = t + 9 * Gap;
+    st.add_marker(s, t, 1'b0, 1'b0, I2C_STOP);
+    t = t + 3 * Gap;
+
+    // a repeated START after four bits of 0x50 drops the address, and the next one matches
+    t = i2c_address(st, s, t, 1'b0, 1'b0, 10'h50, 1'b0, 4, fifth[3], a8[3], a0[3]);
+    t = i2c_address(st, s, t, 1'b1, 1'b0, 10'h50, 1'b0, 7, fifth[4], a8[4], a0[4]);
+    st.add_marker(s, t + Gap, 1'b0, 1'b0, I2C_STOP);
+
+    queue_stream(st, cfg);
+    expect_later(0, '{a0[0], a0[4]}, '{s, s}, '{I2C_ADDR, I2C_ADDR});
+    expect_later(1, '{a0[1]}, '{s}, '{I2C_ADDR});
+    expect_later(2, '{a8[1], a8[2]}, '{s, s}, '{I2C_ADDR, I2C_ADDR});
+    expect_later(3, '{fifth[0], fifth[4]}, '{s, s}, '{I2C_ADDR, I2C_ADDR});
+  endfunction
+
+  // Two bytes of one field id in one frame, combined by AND, for each protocol
+  function automatic void test_multi_byte();
+    config_t cfg = new();
+    stream_t st = new();
+    field_id_e ids[4] = '{CAN_DATA, LIN_DATA, SPI_WORD, I2C_DATA};
+    bit msb[4] = '{1'b1, 1'b0, 1'b1, 1'b1};
+    int unsigned hit[4];
+    int unsigned t = 1;
+    for (int unsigned p = 0; p < 4; p++) begin
+      int unsigned s = p / 2;
+      int unsigned c = 2 * (p % 2);
+      cfg.cmp[s][c] = make_cmp(CMP_MASK_EQ, ids[p], 1'b0, 0, 32'h12, 32'hFF);
+      cfg.cmp[s][c+1] = make_cmp(CMP_MASK_EQ, ids[p], 1'b0, 1, 32'h34, 32'hFF);
+      cfg.cond[p].enable = 1'b1;
+      cfg.cond[p].slot_mask[s] = 1'b1;
+      cfg.cond[p].cmp_mask[s] = 4'(3 << c);
+      cfg.cond[p].slot_and[s] = 1'b1;
+    end
+
+    for (int unsigned p = 0; p < 4; p++) begin
+      int unsigned s = p / 2;
+      // 0x12 then 0x35 does not fire, and 0x12 then 0x34 does
+      for (int unsigned pass = 0; pass < 2; pass++) begin
+        bit [31:0] second = pass == 0 ? 32'h35 : 32'h34;
+        st.add_marker(s, t, 1'b1, 1'b0, ids[p] == I2C_DATA ? I2C_START : FIELD_NONE);
+        t = t + Gap;
+        if (ids[p] == I2C_DATA) begin
+          t = st.add_field(s, t, Gap, I2C_ADDR, 0, 7, 1'b1, 32'h50, 7) + Gap;
+          st.add_lane(s, t, I2C_RW, 0, 1'b0, 0, 0, 1'b1, 1'b1);
+          st.add_lane(s, t + Gap, I2C_ACK, 0, 1'b0, 0, 0, 1'b1, 1'b1);
+          t = t + 2 * Gap;
+        end
+        t = st.add_field(s, t, Gap, ids[p], 0, 8, msb[p], 32'h12, 8) + Gap;
+        if (ids[p] == I2C_DATA) begin
+          st.add_lane(s, t, I2C_ACK, 1, 1'b0, 0, 0, 1'b1, 1'b1);
+          t = t + Gap;
+        end
+        t = st.add_field(s, t, Gap, ids[p], 1, 8, msb[p], second, 8);
+        if (pass == 1) hit[p] = t;
+        t = t + 3 * Gap;
+      end
+    end
+
+    queue_stream(st, cfg);
+    for (int unsigned p = 0; p < 4; p++) expect_later(p, '{hit[p]}, '{p / 2}, '{ids[p]});
+  endfunction
 
   // RANDOM
-  task automatic test_random(int unsigned num_words);
+  function automatic void test_random(int unsigned num_words);
     gen_t gen = new();
     config_t cfg = gen.make_config();
     int unsigned reset_at = $urandom_range(num_words / 4, num_words - 10);
-    start(cfg);
     for (int unsigned i = 0; i < num_words; i++) begin
       word_t w;
       bit in_reset = (i >= reset_at) && (i < reset_at + 3);
@@ -472,8 +723,12 @@ module tb_tree
         gap.valid = 1'b0;
         gap.epoch = gen.epoch;
         gap.slot_enable = gen.slot_enable;
-        cycle(gap, cfg, 1'b0);
+        push(gap, cfg, 1'b0);
+
+        // The comparators keep configuration terms in flops, so the new settings
+        // lead the first word of the new epoch by a clock, as after a commit.
         cfg = gen.make_config();
+        push(gap, cfg, 1'b0);
         gen.epoch = gen.epoch + 1'b1;
       end
 
@@ -482,9 +737,13 @@ module tb_tree
         gen.epoch = '0;
         w.epoch   = '0;
       end
-      cycle(w, cfg, in_reset);
+
+      // The first clock out of reset loads the configuration flops, and in the
+      // design no word can reach the tree that early.
+      if (i == reset_at + 3) w.valid = 1'b0;
+      push(w, cfg, in_reset);
     end
-  endtask
+  endfunction
 
   // MAIN
   initial begin
@@ -510,12 +769,19 @@ module tb_tree
       "and_two_slots": test_and_two_slots();
       "abort": test_abort();
       "range_early": test_range_early();
+      "can_format": test_can_format();
+      "i2c_format": test_i2c_format();
+      "multi_byte": test_multi_byte();
       "random": test_random(num_words);
       default: begin
         $display("unknown test %s", test);
         errors++;
       end
     endcase
+    play();
+    foreach (expected[i]) begin
+      expect_fires(expected[i].cond, expected[i].times, expected[i].sources, expected[i].ids);
+    end
 
     $display("tree %s seed %0d: %0d words, %0d fires, %0d mismatches, %0d hand errors", test, seed,
              checked_words, fires_seen, errors, hand_errors);

@@ -83,6 +83,12 @@ package tree_tb_pkg;
     bit level[NS][NumComparators];
     bit [EpochW-1:0] last_epoch;
 
+    // format of a CAN identifier or an I2C address
+    bit gate[NS][NumComparators];  // format known and agreeing
+    bit held[NS][NumComparators];  // value decided before the format was known
+    bit held_match[NS][NumComparators];
+    bit [4:0] prefix[NS][NumComparators];  // first five I2C address bits
+
     function new();
       reset();
     endfunction
@@ -93,6 +99,10 @@ package tree_tb_pkg;
         value[s][c] = 0;
         known[s][c] = 0;
         level[s][c] = 1'b0;
+        gate[s][c] = 1'b0;
+        held[s][c] = 1'b0;
+        held_match[s][c] = 1'b0;
+        prefix[s][c] = '0;
       end
       last_epoch = '0;
     endfunction
@@ -125,6 +135,28 @@ package tree_tb_pkg;
         match   = (cfg.kind == CMP_IN_RANGE) ? in_iv : !in_iv;
       end
       return decided;
+    endfunction
+
+    static function bit has_format(cmp_cfg_t cfg);
+      return cfg.field == CAN_ID || cfg.field == I2C_ADDR;
+    endfunction
+
+    // Where a lane's bit sits in the value the comparator reads, if at all. A
+    // standard CAN identifier is the 11 base bits, and a 10-bit I2C address is
+    // read from the lanes of width 10 only.
+    static function bit value_bit(cmp_cfg_t cfg, fe_lane_t ln, output int unsigned weight,
+                                  output int unsigned width, output bit last);
+      weight = ln.weight;
+      width  = ln.width_m1 + 1;
+      last   = ln.last;
+      if (cfg.field == CAN_ID && !cfg.format) begin
+        if (ln.weight < 18) return 1'b0;
+        weight = ln.weight - 18;
+        width  = 11;
+        last   = (ln.weight == 18);
+      end
+      if (cfg.field == I2C_ADDR && cfg.format && ln.width_m1 != 9) return 1'b0;
+      return 1'b1;
     endfunction
 
     static function bit event_matches(cmp_cfg_t cfg);
@@ -180,28 +212,54 @@ package tree_tb_pkg;
             for (int unsigned c = 0; c < NumComparators; c++) begin
               cmp_cfg_t cc = cfg.cmp[s][c];
               if (ln.valid && selects(cc, ln.field, ln.occurrence)) begin
+                int unsigned vw;
+                int unsigned vwidth;
+                bit vlast;
+                bit reveal = 1'b0;
+                bit ten_bit = 1'b0;
                 if (ln.first) begin
                   live[s][c] = 1'b1;
                   value[s][c] = 0;
                   known[s][c] = 0;
                   clr_at[s][c][p] = 1'b1;
+                  gate[s][c] = !has_format(cc);
+                  held[s][c] = 1'b0;
+                  prefix[s][c] = '0;
                 end
-                if (live[s][c]) begin
+                if (live[s][c] && !held[s][c] && value_bit(cc, ln, vw, vwidth, vlast)) begin
                   bit match;
-                  value[s][c] |= longint'(ln.value) << ln.weight;
-                  known[s][c] |= 64'd1 << ln.weight;
-                  if (judge(
-                          cc,
-                          value[s][c],
-                          known[s][c],
-                          ln.width_m1 + 1,
-                          ln.msb_first,
-                          ln.last,
-                          match
-                      )) begin
-                    live[s][c] = 1'b0;
-                    if (match) set_at[s][c][p] = 1'b1;
+                  value[s][c] |= longint'(ln.value) << vw;
+                  known[s][c] |= 64'd1 << vw;
+                  if (judge(cc, value[s][c], known[s][c], vwidth, ln.msb_first, vlast, match)) begin
+                    held[s][c] = 1'b1;
+                    held_match[s][c] = match;
                   end
+                end
+                // The fifth I2C address bit shows a 10-bit address by the prefix 11110.
+                if (live[s][c] && cc.field == I2C_ADDR && ln.width_m1 == 6 && ln.weight >= 2) begin
+                  prefix[s][c] = {prefix[s][c][3:0], ln.value};
+                  if (ln.weight == 2) begin
+                    reveal  = 1'b1;
+                    ten_bit = (prefix[s][c] == 5'b11110);
+                  end
+                end
+                if (live[s][c] && !gate[s][c] && reveal) begin
+                  gate[s][c] = (ten_bit == cc.format);
+                  live[s][c] = gate[s][c];
+                end
+                if (live[s][c] && gate[s][c] && held[s][c]) begin
+                  live[s][c] = 1'b0;
+                  if (held_match[s][c]) set_at[s][c][p] = 1'b1;
+                end
+              end
+              // The IDE bit of the frame shows the identifier format.
+              if (ln.valid && ln.field == CAN_IDE && cc.field == CAN_ID && cc.enable &&
+                  live[s][c] && !gate[s][c]) begin
+                gate[s][c] = (ln.value == cc.format);
+                live[s][c] = gate[s][c];
+                if (live[s][c] && held[s][c]) begin
+                  live[s][c] = 1'b0;
+                  if (held_match[s][c]) set_at[s][c][p] = 1'b1;
                 end
               end
               if (ln.err_valid && selects(cc, ln.err_field, 0)) begin
@@ -327,6 +385,10 @@ package tree_tb_pkg;
     int unsigned inst_index[NS];
     int unsigned occ_count[NS][64];
 
+    // lanes of a CAN identifier or an I2C address still to come, per slot
+    fe_lane_t script[NS][$];
+    int unsigned format_pct;
+
     function new();
       pool[0] = 32'h12;
       pool[1] = 32'h34;
@@ -337,6 +399,7 @@ package tree_tb_pkg;
       epoch_pct = $urandom_range(0, 2);
       enable_pct = ($urandom_range(0, 3) == 0) ? 3 : 0;
       qual_pct = $urandom_range(0, 20);
+      format_pct = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(10, 40);
       epoch = '0;
       slot_enable = '1;
       foreach (inst_open[s]) begin
@@ -380,6 +443,14 @@ package tree_tb_pkg;
         else cc.field = field_set[$urandom_range(0, NumFields-1)];
         cc.occ_any = $urandom_range(0, 1);
         cc.occurrence = $urandom_range(0, 2);
+        cc.format = $urandom_range(0, 1);
+        if (format_pct != 0 && $urandom_range(0, 2) == 0) begin
+          cc.field = $urandom_range(0, 1) ? CAN_ID : I2C_ADDR;
+          if (cc.field == CAN_ID) width = cc.format ? 29 : 11;
+          else width = cc.format ? 10 : 7;
+          if ($urandom_range(0, 3) == 0) cc.occ_any = 1'b0;
+          if (!cc.occ_any && $urandom_range(0, 3) != 0) cc.occurrence = '0;
+        end
         if (cc.kind == CMP_MASK_EQ || cc.kind == CMP_MASK_NE) begin
           cc.a = pick_value(width);
           case ($urandom_range(
@@ -438,12 +509,64 @@ package tree_tb_pkg;
 
     function void end_frame(int unsigned s, bit new_frame);
       inst_open[s] = 1'b0;
+      script[s].delete();
       if (new_frame) foreach (occ_count[s][f]) occ_count[s][f] = 0;
+    endfunction
+
+    function fe_lane_t script_lane(field_id_e id, bit value, int unsigned weight,
+                                   int unsigned width_m1, bit first, bit last);
+      fe_lane_t ln = '0;
+      ln.valid = 1'b1;
+      ln.field = id;
+      ln.value = value;
+      ln.weight = WeightW'(weight);
+      ln.width_m1 = WeightW'(width_m1);
+      ln.first = first;
+      ln.last = last;
+      ln.msb_first = 1'b1;
+      return ln;
+    endfunction
+
+    // A CAN identifier with its IDE bit, as the specification lays out the lanes
+    function void script_can(int unsigned s);
+      bit extended = $urandom_range(0, 1);
+      bit [28:0] id = 29'(pick_value(extended ? 29 : 11));
+      if (!extended) id = id << 18;
+      for (int w = 28; w >= 18; w--) script[s].push_back(script_lane(CAN_ID, id[w], w, 28, w == 28, 1'b0));
+      script[s].push_back(script_lane(CAN_IDE, extended, 0, 0, 1'b1, 1'b1));
+      if (extended) begin
+        for (int w = 17; w >= 0; w--) script[s].push_back(script_lane(CAN_ID, id[w], w, 28, 1'b0, w == 0));
+      end
+      script[s].push_back(script_lane(CAN_RTR, $urandom_range(0, 1), 0, 0, 1'b1, 1'b1));
+    endfunction
+
+    // A 7-bit or 10-bit I2C address, the read bit and the acknowledge
+    function void script_i2c(int unsigned s);
+      bit ten_bit = $urandom_range(0, 1);
+      bit read = $urandom_range(0, 3) == 0;
+      bit [9:0] address = 10'(pick_value(ten_bit ? 10 : 7));
+      if (!ten_bit) begin
+        for (int w = 6; w >= 0; w--) script[s].push_back(script_lane(I2C_ADDR, address[w], w, 6, w == 6, w == 0));
+      end else begin
+        bit [4:0] prefix = 5'b11110;
+        for (int i = 0; i < 5; i++) script[s].push_back(script_lane(I2C_ADDR, prefix[4-i], 6 - i, 6, i == 0, 1'b0));
+        for (int w = 9; w >= 8; w--) script[s].push_back(script_lane(I2C_ADDR, address[w], w, 9, 1'b0, 1'b0));
+      end
+      script[s].push_back(script_lane(I2C_RW, read, 0, 0, 1'b1, 1'b1));
+      script[s].push_back(script_lane(I2C_ACK, 1'b0, 0, 0, 1'b1, 1'b1));
+      if (ten_bit && !read) begin
+        for (int w = 7; w >= 0; w--) script[s].push_back(script_lane(I2C_ADDR, address[w], w, 9, 1'b0, w == 0));
+      end
     endfunction
 
     function fe_lane_t next_bit(int unsigned s);
       fe_lane_t ln = '0;
       int unsigned weight;
+      if (!inst_open[s] && script[s].size() == 0 && $urandom_range(0, 99) < format_pct) begin
+        if ($urandom_range(0, 1) == 0) script_can(s);
+        else script_i2c(s);
+      end
+      if (script[s].size() != 0) return script[s].pop_front();
       if (!inst_open[s]) begin
         field_id_e f = field_set[$urandom_range(0, NumFields-1)];
         inst_open[s]  = 1'b1;
@@ -638,6 +761,26 @@ package tree_tb_pkg;
         last_t = tt;
       end
       return last_t;
+    endfunction
+
+    // One lane of any shape, most significant first
+    function void add_lane(int unsigned s, int unsigned t, field_id_e id, int unsigned occ, bit value,
+                           int unsigned weight, int unsigned width_m1, bit first, bit last);
+      word_t w = at(t);
+      int unsigned k = used_lanes[t/SPC][s];
+      fe_lane_t ln = '0;
+      ln.valid = 1'b1;
+      ln.field = id;
+      ln.occurrence = OccW'(occ);
+      ln.value = value;
+      ln.weight = WeightW'(weight);
+      ln.width_m1 = WeightW'(width_m1);
+      ln.first = first;
+      ln.last = last;
+      ln.msb_first = 1'b1;
+      ln.pos = PosW'(t % SPC);
+      w.lane[s][k] = ln;
+      used_lanes[t/SPC][s] = k + 1;
     endfunction
 
     // idle words so the pipeline drains
