@@ -189,6 +189,24 @@ module lvt_top
     );
   end
 
+  // SLOT CONTROL AT THE TREE
+  // The slot controllers speak for the word on the bitrec input, and the
+  // comparators hold that word three clocks later.
+  localparam int unsigned TreeDelay = 3;
+
+  logic [TreeDelay-1:0][NUM_SLOTS-1:0] tree_enable_q;
+  logic [TreeDelay-1:0][NUM_SLOTS-1:0] tree_restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_enable_q  <= '0;
+      tree_restart_q <= '0;
+    end else begin
+      tree_enable_q  <= {tree_enable_q[TreeDelay-2:0], slot_enable};
+      tree_restart_q <= {tree_restart_q[TreeDelay-2:0], slot_restart};
+    end
+  end
+
   // CONDITION TREE
   word_tag_t                                            tree_tag;
   logic      [NUM_CONDITIONS-1:0][SPC-1:0]              fire;
@@ -203,7 +221,8 @@ module lvt_top
   ) u_tree (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .slot_enable_i(slot_enable),
+      .slot_enable_i (tree_enable_q[TreeDelay-1]),
+      .slot_restart_i(tree_restart_q[TreeDelay-1]),
       .cmp_cfg_i    (cmp_cfg),
       .cond_cfg_i   (cond_cfg),
       .tag_i        (fe_tag[0]),

@@ -12,7 +12,8 @@ module lvt_tree
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input logic [NUM_SLOTS-1:0] slot_enable_i,
+    input logic [NUM_SLOTS-1:0] slot_enable_i,  // for the word on tag_i
+    input logic [NUM_SLOTS-1:0] slot_restart_i,  // for the word on tag_i
     input cmp_cfg_t [NUM_SLOTS-1:0][NumComparators-1:0] cmp_cfg_i,
     input cond_cfg_t [NUM_CONDITIONS-1:0] cond_cfg_i,
     input word_tag_t tag_i,
@@ -28,12 +29,6 @@ module lvt_tree
 
   `include "lvt_assert.svh"
 
-  // EPOCH RESTART
-  logic [EpochW-1:0] epoch_q;
-  logic restart;
-
-  assign restart = tag_i.epoch != epoch_q;
-
   // COMPARATORS
   logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_event;
   logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_level;
@@ -48,7 +43,7 @@ module lvt_tree
           .clk_i(clk_i),
           .rst_ni(rst_ni),
           .enable_i(slot_enable_i[s]),
-          .restart_i(restart),
+          .restart_i(slot_restart_i[s]),
           .valid_i(tag_i.valid),
           .cfg_i(cmp_cfg_i[s][c]),
           .lane_i(fe_lane_i[s]),
@@ -79,12 +74,10 @@ module lvt_tree
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q <= '0;
       tag_q   <= '0;
       tag_o   <= '0;
       qual_q  <= '0;
     end else begin
-      epoch_q <= tag_i.epoch;
       tag_q   <= tag_i;
       tag_o   <= tag_q;
       qual_q  <= qual_d;

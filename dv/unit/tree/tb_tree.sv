@@ -37,6 +37,18 @@ module tb_tree
   logic [NC-1:0][SPC-1:0][SourceW-1:0] source;
   field_id_e [NC-1:0][SPC-1:0] field;
 
+  // The slot controllers restart every slot at the first word of a new epoch,
+  // so the testbench restarts the comparators at every epoch change.
+  logic [EpochW-1:0] seen_epoch_q;
+  logic [NS-1:0] slot_restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen_epoch_q <= '0;
+    else seen_epoch_q <= tag_in.epoch;
+  end
+
+  assign slot_restart = {NS{tag_in.epoch != seen_epoch_q}};
+
   lvt_tree #(
       .NUM_SLOTS(NUM_SLOTS),
       .SPC(SPC),
@@ -46,6 +58,7 @@ module tb_tree
       .clk_i(clk),
       .rst_ni(rst_n),
       .slot_enable_i(slot_enable),
+      .slot_restart_i(slot_restart),
       .cmp_cfg_i(cmp_cfg),
       .cond_cfg_i(cond_cfg),
       .tag_i(tag_in),
