@@ -28,7 +28,7 @@ module lvt_bitrec
   word_tag_t tag_q;
   logic enable_q, restart_q;
   logic [EpochW-1:0] epoch_q;
-  logic [SPC-1:0] data_level_q, data_edge_q;
+  logic [SPC-1:0] data_level_q, data_edge_q, hunt_edge_q;
   logic [SPC-1:0] take_q, assert_q, release_q;
   logic [SPC-1:0] select_active, clock_active;
   logic rising_clock;
@@ -59,12 +59,14 @@ module lvt_bitrec
     if (!rst_ni) begin
       data_level_q <= '0;
       data_edge_q <= '0;
+      hunt_edge_q <= '0;
       take_q <= '0;
       assert_q <= '0;
       release_q <= '0;
     end else if (enable_i) begin
       data_level_q <= level_i[LineData];
       data_edge_q <= edge_i[LineData];
+      hunt_edge_q <= edge_i[LineData] & ~level_i[LineData];
       take_q <= clock_active & select_active;
       assert_q <= edge_i[LineSelect] & select_active;
       release_q <= edge_i[LineSelect] & ~select_active;
@@ -97,8 +99,10 @@ module lvt_bitrec
       .enable_i(enable_q && uart_mode),
       .valid_i(tag_q.valid),
       .restart_i(restart_q),
+      .can_i(1'b0),
       .level_i(data_level_q),
-      .edge_i(data_edge_q),
+      .hunt_edge_i(hunt_edge_q),
+      .sync_edge_i(data_edge_q),
       .period_i(cfg_i.period),
       .sample_point_i(cfg_i.sample_point),
       .sjw_i(cfg_i.sjw),

@@ -12,8 +12,10 @@ module lvt_bitrec_nco
     input  logic                           enable_i,
     input  logic                           valid_i,
     input  logic                           restart_i,
+    input  logic                           can_i,           // CAN synchronization rules
     input  logic      [           SPC-1:0] level_i,
-    input  logic      [           SPC-1:0] edge_i,
+    input  logic      [           SPC-1:0] hunt_edge_i,     // edges that may start a frame
+    input  logic      [           SPC-1:0] sync_edge_i,     // edges that may resynchronize
     input  logic      [       PeriodW-1:0] period_i,
     input  logic      [       PeriodW-1:0] sample_point_i,
     input  logic      [          SjwW-1:0] sjw_i,
@@ -21,20 +23,32 @@ module lvt_bitrec_nco
     output decision_t [DECISION_LANES-1:0] decision_o
 );
 
-  localparam int unsigned Steps = DECISION_LANES + 1;
+  // One step per decision lane. The window left open by the last decision of
+  // a word is searched by the first step of the next word, which also sees
+  // the unsearched tail of the previous word.
+  localparam int unsigned Steps = DECISION_LANES;
+  localparam int unsigned Phases = 2 * Steps + 1;
+  localparam int unsigned ExtN = 2 * SPC;
   localparam int unsigned WideW = 36;
   localparam int unsigned IntW = 8;
   localparam int unsigned NearW = IntW + FracW;
   localparam int signed Sat = 48;
-  localparam int unsigned DeltaN = 2 * SPC - 1;
+  localparam int unsigned DeltaN = 4 * SPC - 1;
   localparam int unsigned PosBits = $clog2(SPC);
-  localparam int unsigned StepW = $clog2(Steps);
+  localparam int unsigned ExtBits = PosBits + 1;
+  localparam int unsigned StepW = $clog2(Phases);
+  localparam int unsigned NearStepW = $clog2(Steps + 1);
+  localparam int unsigned VecW = 4 * SPC + Sat + 16;
+  localparam int unsigned RecessiveW = 4;
+  localparam int unsigned HardSyncRun = 9;  // recessive decisions before a CAN hard sync
 
   typedef logic signed [WideW-1:0] wide_t;
   typedef logic signed [IntW-1:0] int_t;
   typedef logic [SPC-1:0] mask_t;
+  typedef logic [ExtN-1:0] ext_t;
   typedef logic [FracW-1:0] frac_t;
   typedef logic [DeltaN-1:0] delta_t;
+  typedef logic signed [ExtBits-1:0] edge_pos_t;
 
   typedef enum logic [1:0] {
     MODE_HUNT,
@@ -58,17 +72,18 @@ module lvt_bitrec_nco
   } point_t;
 
   // Resync window of the next bit: nominal point, the two clamped points, the
-  // early and late edge bounds and the masks of early, late and in-window edge
-  // positions
+  // early and late edge bounds, and the masks of in-window, early and late
+  // edge positions over this and the next word. The first step of the next
+  // word takes these masks from registers.
   typedef struct packed {
     point_t nominal;
     point_t early;
     point_t late;
     int_t   low;
     int_t   high;
-    mask_t  window;
-    mask_t  early_edges;
-    mask_t  late_edges;
+    ext_t   window;
+    ext_t   early_edges;
+    ext_t   late_edges;
   } search_t;
 
   // Decision of a pending point: positions at or after it, its one-hot
@@ -108,10 +123,6 @@ module lvt_bitrec_nco
     return mask;
   endfunction
 
-  function automatic point_t make_point(int_t value);
-    return '{value: value, at_or_after: at_or_after(value)};
-  endfunction
-
   // Positions of this word at or after a value counted from the last word
   function automatic mask_t carried(int_t value);
     mask_t mask;
@@ -119,11 +130,18 @@ module lvt_bitrec_nco
     return mask;
   endfunction
 
+  // Positions of two words at or after a value counted from the first
+  function automatic ext_t ahead(int_t value);
+    ext_t mask;
+    for (int index = 0; index < ExtN; index++) mask[index] = int_t'(index) >= value;
+    return mask;
+  endfunction
+
   // Lowest set bit through a log-depth prefix OR
-  function automatic mask_t first_one(mask_t mask);
-    mask_t seen;
+  function automatic ext_t first_one(ext_t mask);
+    ext_t seen;
     seen = mask << 1;
-    for (int span = 1; span < SPC; span = span * 2) seen = seen | (seen << span);
+    for (int span = 1; span < ExtN; span = span * 2) seen = seen | (seen << span);
     return mask & ~seen;
   endfunction
 
@@ -141,6 +159,14 @@ module lvt_bitrec_nco
     return index;
   endfunction
 
+  // Position of a one-hot edge over both words, counted from this word
+  function automatic edge_pos_t encode_edge(ext_t onehot);
+    logic [ExtBits-1:0] index;
+    index = '0;
+    for (int pos = 0; pos < ExtN; pos++) if (onehot[pos]) index = index | ExtBits'(pos);
+    return edge_pos_t'(index - ExtBits'(SPC));
+  endfunction
+
   function automatic verdict_t verdict_of(mask_t allowed, mask_t reached, mask_t level);
     verdict_t verdict;
     verdict.set = allowed & reached;
@@ -150,12 +176,26 @@ module lvt_bitrec_nco
     return verdict;
   endfunction
 
-  // Mask of positions q with bounds[q - p] for the one-hot position p
-  function automatic mask_t shifted(mask_t onehot, delta_t bounds);
-    mask_t mask;
+  // Mask of positions q of this and the next word with bounds[q - p] for the
+  // one-hot edge p
+  function automatic ext_t shifted_ahead(ext_t onehot, delta_t bounds);
+    ext_t mask;
     mask = '0;
-    for (int p = 0; p < SPC; p++) mask = mask | ({SPC{onehot[p]}} & bounds[SPC-1-p+:SPC]);
+    for (int index = 0; index < ExtN; index++)
+    mask = mask | ({ExtN{onehot[index]}} & bounds[2*SPC-1-index+:ExtN]);
     return mask;
+  endfunction
+
+  function automatic mask_t shifted(ext_t onehot, delta_t bounds);
+    return mask_t'(shifted_ahead(onehot, bounds));
+  endfunction
+
+  function automatic int_t pick(ext_t onehot, int_t [ExtN-1:0] table_values);
+    int_t value;
+    value = '0;
+    for (int index = 0; index < ExtN; index++)
+    if (onehot[index]) value = value | table_values[index];
+    return value;
   endfunction
 
   // TIMING CONSTANTS
@@ -176,11 +216,11 @@ module lvt_bitrec_nco
   wide_t next_nominal_q, edge_point_q, held_low_q, held_high_q;
   int_t period_int_q, point_int_q, minus_int_q, plus_int_q, low_int_q, high_int_q;
   frac_t period_frac_q, low_frac_q, high_frac_q;
-  frac_t [Steps-1:0] period_multiple_q, edge_fraction_q;
-  logic [Steps-1:0] edge_carry_q, edge_low_q, edge_high_q;
+  frac_t [Phases-1:0] period_multiple_q, edge_fraction_q;
+  logic [Phases-1:0] edge_carry_q, edge_low_q, edge_high_q;
   int_t edge_nominal_int_q, edge_early_int_q, edge_late_int_q, edge_low_int_q, edge_high_int_q;
 
-  // Offsets q - p from -(SPC-1) to SPC-1 at or after a whole-sample distance
+  // Offsets q - p from -(SPC-1) to 3*SPC-1 at or after a whole-sample distance
   function automatic delta_t at_least(int_t distance);
     delta_t bounds;
     for (int index = 0; index < DeltaN; index++)
@@ -188,11 +228,11 @@ module lvt_bitrec_nco
     return bounds;
   endfunction
 
-  frac_t [Steps-1:0] period_multiple, edge_fraction;
-  logic [Steps-1:0] edge_carry, edge_low, edge_high;
+  frac_t [Phases-1:0] period_multiple, edge_fraction;
+  logic [Phases-1:0] edge_carry, edge_low, edge_high;
 
   always_comb begin
-    for (int step = 0; step < Steps; step++) begin
+    for (int step = 0; step < Phases; step++) begin
       period_multiple[step] = FracW'(step) * period[FracW-1:0];
       edge_fraction[step] = sample_point[FracW-1:0] + period_multiple[step];
       edge_carry[step] = ({1'b0, edge_fraction[step]} + {1'b0, period[FracW-1:0]}) > 9'd255;
@@ -263,62 +303,94 @@ module lvt_bitrec_nco
   // STATE
   logic run_q, run_d;  // frame in progress, otherwise hunting
   logic lock_q, lock_d;  // pending point fixed, no window open
-  logic start_q, start_d;  // pending decision is the start bit
+  logic start_q, start_d;  // pending decision follows a hard sync
   logic [3:0] left_q, left_d;  // decisions left in the frame
   logic [2:0] floor_q, floor_d;  // first allowed position in the next word
+  logic [RecessiveW-1:0] recessive_q, recessive_d;  // run of recessive CAN decisions
+  mask_t tail_hunt_q, tail_hunt_d;  // unsearched edges of the last word
+  mask_t tail_sync_q, tail_sync_d;
 
   // Narrow copies of the pending point and the resync window, in whole
   // samples from the start of the last valid word and saturated. A saturated
   // value is a bound, which is exact for the masks of the next word, and the
   // quiet set refreshes it from the wide point before it can matter.
-  int_t  near_point;  // pending or nominal sample point
-  frac_t near_frac;  // its fraction
-  int_t  near_early;  // nominal point - SJW
-  int_t  near_late;  // nominal point + SJW
-  int_t  near_low;  // edges below this position are early
-  int_t  near_high;  // edges above this position are late
+  int_t near_point;  // pending or nominal sample point
+  int_t near_early;  // nominal point - SJW
+  int_t near_late;  // nominal point + SJW
+  int_t near_low;  // edges below this position are early
+  int_t near_high;  // edges above this position are late
 
   // Both sets are registered and the choice between them is made at the start
   // of the next word, which keeps the late ending select off the narrow
   // registers.
-  end_e  ending_q;  // origin of the pending point after the last valid word
-  logic  from_word_q;  // its window came from a decision in that word
+  end_e ending_q;  // origin of the pending point after the last valid word
+  logic from_word_q;  // its window came from a decision in that word
   int_t event_point_q, event_early_q, event_late_q, event_low_q, event_high_q;
-  frac_t event_frac_q;
   int_t quiet_point_q, quiet_early_q, quiet_late_q, quiet_low_q, quiet_high_q;
   int_t quiet_point_d, quiet_early_d, quiet_late_d, quiet_low_d, quiet_high_d;
-  frac_t quiet_frac_q, quiet_frac_d;
   logic quiet_q;  // last valid word had no event
 
+  ext_t near_window, near_early_edges, near_late_edges;
+  ext_t event_window_q, event_early_edges_q, event_late_edges_q;
+  ext_t quiet_window_q, quiet_early_edges_q, quiet_late_edges_q;
+  ext_t quiet_window_d, quiet_early_edges_d, quiet_late_edges_d;
+
   always_comb begin
+    near_window = quiet_q ? quiet_window_q : event_window_q;
+    near_early_edges = quiet_q ? quiet_early_edges_q : event_early_edges_q;
+    near_late_edges = quiet_q ? quiet_late_edges_q : event_late_edges_q;
     near_point = quiet_q ? quiet_point_q : event_point_q;
     near_early = quiet_q ? quiet_early_q : event_early_q;
     near_late  = quiet_q ? quiet_late_q : event_late_q;
     near_low   = quiet_q ? quiet_low_q : event_low_q;
     near_high  = quiet_q ? quiet_high_q : event_high_q;
-    unique case (ending_q)
-      END_EDGE: near_frac = edge_point_q[FracW-1:0];
-      END_DECIDED: near_frac = event_frac_q;
-      END_EARLY, END_LATE: near_frac = from_word_q ? event_frac_q : quiet_frac_q;
-      default: near_frac = quiet_frac_q;
-    endcase
+  end
+
+  // STATE PHASE TABLES
+  // The fraction of the pending point and its carries for the next bits are
+  // registered, so the steps only select. The longer table is formed off the
+  // loop for the registers of the next word.
+  frac_t near_frac_q, near_frac_d;
+  logic [Steps:0] state_carry_q, state_low_q, state_high_q;
+  logic [Steps:0] state_carry_d, state_low_d, state_high_d;
+  frac_t [Phases-1:0] state_fraction;
+  logic [Phases-1:0] state_carry, state_low, state_high;
+
+  always_comb begin
+    for (int step = 0; step < Phases; step++) begin
+      state_fraction[step] = near_frac_q + period_multiple_q[step];
+      state_carry[step] = ({1'b0, state_fraction[step]} + {1'b0, period_frac_q}) > 9'd255;
+      state_low[step] = ({1'b0, state_fraction[step]} + {1'b0, low_frac_q}) > 9'd255;
+      state_high[step] = ({1'b0, state_fraction[step]} + {1'b0, high_frac_q}) > 9'd255;
+    end
   end
 
   // REALIGNED POINT TABLES
-  // Per edge position p: whether p + SP falls in the word and the level there
+  // Per edge position over both words: whether the realigned point falls in
+  // this word, before it, and the level there. Position j - SPC of a vector
+  // below sits at bit j.
   logic [6:0] point_shift;
-  mask_t edge_inside, level_shift;
+  ext_t edge_inside, edge_before, level_shift;
 
   assign point_shift = point_int_q[6:0];
-  assign edge_inside = SPC'({{Sat + 16{1'b0}}, {SPC{1'b1}}} >> point_shift);
-  assign level_shift = SPC'({{Sat + 16{1'b0}}, level_i} >> point_shift);
+  assign edge_inside = ExtN'({{VecW - ExtN{1'b0}}, {SPC{1'b1}}, {SPC{1'b0}}} >> point_shift);
+  assign edge_before = ~ExtN'({{VecW - SPC{1'b1}}, {SPC{1'b0}}} >> point_shift);
+  assign level_shift = ExtN'({{VecW - ExtN{1'b0}}, level_i, {SPC{1'b0}}} >> point_shift);
 
-  // Whole sample of a point realigned to an edge at each position, so that no
-  // adder follows the edge pick
-  int_t [SPC-1:0] edge_point_table;
+  // Whole samples of the points and bounds realigned to an edge at each
+  // position, so that no adder follows the edge pick
+  int_t [ExtN-1:0] edge_point_table, edge_nominal_table, edge_early_table, edge_late_table;
+  int_t [ExtN-1:0] edge_low_table, edge_high_table;
 
   always_comb begin
-    for (int pos = 0; pos < SPC; pos++) edge_point_table[pos] = int_t'(pos) + point_int_q;
+    for (int index = 0; index < ExtN; index++) begin
+      edge_point_table[index] = int_t'(index - int'(SPC)) + point_int_q;
+      edge_nominal_table[index] = int_t'(index - int'(SPC)) + edge_nominal_int_q;
+      edge_early_table[index] = int_t'(index - int'(SPC)) + edge_early_int_q;
+      edge_late_table[index] = int_t'(index - int'(SPC)) + edge_late_int_q;
+      edge_low_table[index] = int_t'(index - int'(SPC)) + edge_low_int_q;
+      edge_high_table[index] = int_t'(index - int'(SPC)) + edge_high_int_q;
+    end
   end
 
   // Position tables of a point realigned to an edge at position 0. They follow
@@ -337,55 +409,76 @@ module lvt_bitrec_nco
     edge_late_edges = at_least(edge_high_int_q + int_t'(1));
   end
 
-  // STATE PHASE TABLE
-  // Carries of the fraction of the registered point after k more bits, built
-  // in parallel with the first edge search.
-  logic [Steps-1:0] state_carry, state_low, state_high;
-
-  frac_t [Steps-1:0] state_fraction;
+  // Window tables of a point at position 0, for a fraction carry of 0 and 1
+  delta_t [1:0] point_nominal, point_early, point_late;
+  delta_t [1:0] point_window, point_early_edges, point_late_edges;
 
   always_comb begin
-    for (int step = 0; step < Steps; step++) begin
-      state_fraction[step] = near_frac + period_multiple_q[step];
-      state_carry[step] = ({1'b0, state_fraction[step]} + {1'b0, period_frac_q}) > 9'd255;
-      state_low[step] = ({1'b0, state_fraction[step]} + {1'b0, low_frac_q}) > 9'd255;
-      state_high[step] = ({1'b0, state_fraction[step]} + {1'b0, high_frac_q}) > 9'd255;
+    for (int carry = 0; carry < 2; carry++) begin
+      point_nominal[carry] = at_least(period_int_q + int_t'(carry));
+      point_early[carry] = at_least(minus_int_q + int_t'(carry));
+      point_late[carry] = at_least(plus_int_q + int_t'(carry));
+      point_window[carry] = ~at_least(period_int_q + int_t'(carry) + int_t'(1));
+      point_early_edges[carry] = ~at_least(low_int_q + int_t'(carry));
+      point_late_edges[carry] = at_least(high_int_q + int_t'(carry) + int_t'(1));
     end
   end
 
-  function automatic search_t search_from(int_t value, logic carry, logic low, logic high);
+  // Window of the bit after a point, given the point as a value and as a
+  // one-hot anchor. The masks come from the anchor through the tables, so no
+  // adder sits in front of them, and the carries only pick a table.
+  function automatic search_t search_from(int_t value, ext_t anchor, logic carry, logic low,
+                                          logic high);
     search_t search;
-    search.nominal = make_point(value + period_int_q + int_t'(carry));
-    search.early = make_point(value + minus_int_q + int_t'(carry));
-    search.late = make_point(value + plus_int_q + int_t'(carry));
+    search.nominal.value = value + period_int_q + int_t'(carry);
+    search.early.value = value + minus_int_q + int_t'(carry);
+    search.late.value = value + plus_int_q + int_t'(carry);
     search.low = value + low_int_q + int_t'(low);
     search.high = value + high_int_q + int_t'(high);
-    search.window = ~at_or_after(search.nominal.value + int_t'(1));
-    search.early_edges = ~at_or_after(search.low);
-    search.late_edges = at_or_after(search.high + int_t'(1));
+    search.nominal.at_or_after = carry ? shifted(anchor, point_nominal[1]) :
+        shifted(anchor, point_nominal[0]);
+    search.early.at_or_after = carry ? shifted(anchor, point_early[1]) :
+        shifted(anchor, point_early[0]);
+    search.late.at_or_after = carry ? shifted(anchor, point_late[1]) :
+        shifted(anchor, point_late[0]);
+    search.window = carry ? shifted_ahead(anchor, point_window[1]) :
+        shifted_ahead(anchor, point_window[0]);
+    search.early_edges = low ? shifted_ahead(anchor, point_early_edges[1]) :
+        shifted_ahead(anchor, point_early_edges[0]);
+    search.late_edges = high ? shifted_ahead(anchor, point_late_edges[1]) :
+        shifted_ahead(anchor, point_late_edges[0]);
     return search;
+  endfunction
+
+  function automatic ext_t ext_first_of_run(ext_t mask);
+    return mask & ~(mask << 1);
   endfunction
 
   // IN-WORD STEPS
   // Every step is an optional edge event (hard sync or resync) followed by an
-  // optional decision. The floor keeps decisions 6 apart, so the last step can
-  // only see an edge. Per step the pending point comes from one of four
+  // optional decision. Per step the pending point comes from one of four
   // sources whose masks are all ready before the edge search ends.
   mode_e mode;
-  logic start, from_word, late_decision;
+  logic start, from_word, open_tail, hard_sync, point_before;
   logic [3:0] left;
-  mask_t after, allowed, hunt_set, search_set, edge_onehot, decided_set, decided_onehot;
+  logic [RecessiveW-1:0] recessive;
+  mask_t after, allowed, tail_hunt, tail_sync, decided_set, decided_onehot;
+  ext_t hunt_set, sync_set, search_set, edge_onehot;
+  ext_t held_anchor, early_anchor, late_anchor, point_anchor;
+  int_t point_value;
+  logic clamp_early, clamp_late;
   point_t pending, edge_point;
   search_t search, edge_search, next_search;
   phase_t phase, decided_phase;
-  int_t decided_value, edge_int;
+  int_t decided_value;
   logic found, is_early, is_late, has_decision, value, on_floor;
   verdict_t verdict, held_verdict, early_verdict, late_verdict, edge_verdict;
   logic floor_found, floor_value;
-  mask_t   floor_onehot;
+  mask_t floor_onehot;
   source_e source;
-  mask_t   allowed_shift;
-  logic [PosBits-1:0] edge_pos, decided_pos;
+  ext_t allowed_shift;
+  edge_pos_t edge_pos;
+  logic [PosBits-1:0] decided_pos;
   logic [2:0] floor_next;
   logic [$clog2(DECISION_LANES+1)-1:0] lanes_used;
   end_e ending;
@@ -395,12 +488,18 @@ module lvt_bitrec_nco
     mode = !run_q ? MODE_HUNT : (lock_q ? MODE_LOCK : MODE_SEARCH);
     start = start_q;
     left = left_q;
+    recessive = recessive_q;
     allowed = at_or_after(int_t'(floor_q));
+    tail_hunt = tail_hunt_q;
+    tail_sync = tail_sync_q;
     if (restart_i) begin
       mode = MODE_HUNT;
       start = 1'b0;
       left = '0;
+      recessive = '0;
       allowed = '1;
+      tail_hunt = '0;
+      tail_sync = '0;
     end
     after = '1;
     pending = '{value: near_point - int_t'(SPC), at_or_after: carried(near_point)};
@@ -409,9 +508,9 @@ module lvt_bitrec_nco
     search.late = '{value: near_late - int_t'(SPC), at_or_after: carried(near_late)};
     search.low = near_low - int_t'(SPC);
     search.high = near_high - int_t'(SPC);
-    search.window = ~carried(near_point + int_t'(1));
-    search.early_edges = ~carried(near_low);
-    search.late_edges = carried(near_high + int_t'(1));
+    search.window = near_window;
+    search.early_edges = near_early_edges;
+    search.late_edges = near_late_edges;
     phase = '0;
     decided_phase = '0;
     decided_value = '0;
@@ -420,25 +519,39 @@ module lvt_bitrec_nco
     ending = END_HELD;
     floor_next = '0;
     lanes_used = '0;
-    late_decision = 1'b0;
+    open_tail = 1'b0;
+    point_before = 1'b0;
     decision = '0;
 
     for (int step = 0; step < Steps; step++) begin
       logic carry, low, high;
-      carry = phase.from_edge ? edge_carry_q[phase.steps] : state_carry[phase.steps];
-      low = phase.from_edge ? edge_low_q[phase.steps] : state_low[phase.steps];
-      high = phase.from_edge ? edge_high_q[phase.steps] : state_high[phase.steps];
+      logic [NearStepW-1:0] near_step;
+      near_step = NearStepW'(phase.steps);
+      carry = phase.from_edge ? edge_carry_q[phase.steps] : state_carry_q[near_step];
+      low = phase.from_edge ? edge_low_q[phase.steps] : state_low_q[near_step];
+      high = phase.from_edge ? edge_high_q[phase.steps] : state_high_q[near_step];
 
       // edge event
       // Both searches run before the mode of this step is known, because the
-      // mode depends on the value decided in the previous step.
+      // mode depends on the value decided in the previous step. The first
+      // step also covers the tail of the last word.
       // The early bound is a run from position 0 and the late bound a run up
       // to the top, so the first edge is classified by reductions over all
       // candidates without waiting for the priority pick.
-      hunt_set = edge_i & ~level_i & after;
-      search_set = edge_i & after & search.window;
-      is_early = |(search_set & search.early_edges);
-      is_late = |(search_set & search.late_edges) && !(|(search_set & ~search.late_edges));
+      // The first step counts positions from the last word, the later ones
+      // from this word.
+      if (step == 0) begin
+        hunt_set = {hunt_edge_i, tail_hunt};
+        sync_set = {sync_edge_i, tail_sync};
+      end else begin
+        hunt_set = {{SPC{1'b0}}, hunt_edge_i & after};
+        sync_set = {{SPC{1'b0}}, sync_edge_i & after};
+      end
+      search_set = sync_set & search.window;
+      hard_sync = can_i && recessive >= RecessiveW'(HardSyncRun);
+      is_early = !hard_sync && |(search_set & search.early_edges);
+      is_late = !hard_sync && |(search_set & search.late_edges)
+          && !(|(search_set & ~search.late_edges));
       unique case (mode)
         MODE_HUNT: begin
           edge_onehot = first_one(hunt_set);
@@ -453,22 +566,20 @@ module lvt_bitrec_nco
           found = 1'b0;
         end
       endcase
-      edge_int = int_t'(encode(edge_onehot));
-      edge_point.value = '0;
-      for (int pos = 0; pos < SPC; pos++)
-      if (edge_onehot[pos]) edge_point.value = edge_point.value | edge_point_table[pos];
+      if (step != 0) edge_onehot = {mask_t'(edge_onehot), {SPC{1'b0}}};
+      edge_point.value = pick(edge_onehot, edge_point_table);
       edge_point.at_or_after = shifted(edge_onehot, edge_at);
-      edge_search.nominal.value = edge_int + edge_nominal_int_q;
+      edge_search.nominal.value = pick(edge_onehot, edge_nominal_table);
       edge_search.nominal.at_or_after = shifted(edge_onehot, edge_nominal);
-      edge_search.early.value = edge_int + edge_early_int_q;
+      edge_search.early.value = pick(edge_onehot, edge_early_table);
       edge_search.early.at_or_after = shifted(edge_onehot, edge_early);
-      edge_search.late.value = edge_int + edge_late_int_q;
+      edge_search.late.value = pick(edge_onehot, edge_late_table);
       edge_search.late.at_or_after = shifted(edge_onehot, edge_late);
-      edge_search.low = edge_int + edge_low_int_q;
-      edge_search.high = edge_int + edge_high_int_q;
-      edge_search.window = shifted(edge_onehot, edge_window);
-      edge_search.early_edges = shifted(edge_onehot, edge_early_edges);
-      edge_search.late_edges = shifted(edge_onehot, edge_late_edges);
+      edge_search.low = pick(edge_onehot, edge_low_table);
+      edge_search.high = pick(edge_onehot, edge_high_table);
+      edge_search.window = shifted_ahead(edge_onehot, edge_window);
+      edge_search.early_edges = shifted_ahead(edge_onehot, edge_early_edges);
+      edge_search.late_edges = shifted_ahead(edge_onehot, edge_late_edges);
 
       // Decisions of every source are formed next to the edge search, so that
       // only a select follows it. A realigned point decides at the edge
@@ -479,7 +590,7 @@ module lvt_bitrec_nco
       floor_onehot = first_of_run(allowed);
       floor_found = |allowed;
       floor_value = |(floor_onehot & level_i);
-      allowed_shift = SPC'({{Sat + 16{1'b1}}, allowed} >> point_shift);
+      allowed_shift = ExtN'({{VecW - ExtN{1'b1}}, allowed, {SPC{1'b0}}} >> point_shift);
       on_floor = ~|(edge_onehot & allowed_shift);
       edge_verdict.set = on_floor ? allowed : edge_point.at_or_after;
       edge_verdict.onehot = on_floor ? floor_onehot : shifted(edge_onehot, edge_exact);
@@ -487,29 +598,54 @@ module lvt_bitrec_nco
       edge_verdict.value = on_floor ? floor_value : |(edge_onehot & level_shift);
       source = SOURCE_HELD;
 
-      next_search = search_from(pending.value, carry, low, high);
+      // anchors of the held and clamped points
+      if (step == 0) begin
+        held_anchor  = ext_first_of_run(ahead(near_point));
+        early_anchor = ext_first_of_run(ahead(near_early));
+        late_anchor  = ext_first_of_run(ahead(near_late));
+      end else begin
+        held_anchor  = {first_of_run(pending.at_or_after), {SPC{1'b0}}};
+        early_anchor = {first_of_run(search.early.at_or_after), {SPC{1'b0}}};
+        late_anchor  = {first_of_run(search.late.at_or_after), {SPC{1'b0}}};
+      end
+
+      // One window of the next bit serves the held and both clamped points.
+      // The edge classes pick its anchor before the first edge is known.
+      clamp_early = (mode == MODE_SEARCH) && found && is_early;
+      clamp_late = (mode == MODE_SEARCH) && found && is_late;
+      if (clamp_early) begin
+        point_value  = search.early.value;
+        point_anchor = early_anchor;
+      end else if (clamp_late) begin
+        point_value  = search.late.value;
+        point_anchor = late_anchor;
+      end else begin
+        point_value  = pending.value;
+        point_anchor = held_anchor;
+      end
+      next_search = search_from(point_value, point_anchor, carry, low, high);
+
       if (found) begin
-        edge_pos = encode(edge_onehot);
-        if (mode == MODE_HUNT) begin
+        edge_pos = encode_edge(edge_onehot);
+        if (mode == MODE_HUNT || hard_sync) begin
           start = 1'b1;
           left  = frame_bits_i;
         end
-        if (mode == MODE_SEARCH && is_early) begin
+        if (clamp_early) begin
           pending = search.early;
-          source = SOURCE_EARLY;
-          next_search = search_from(search.early.value, carry, low, high);
-          ending = END_EARLY;
-        end else if (mode == MODE_SEARCH && is_late) begin
+          source  = SOURCE_EARLY;
+          ending  = END_EARLY;
+        end else if (clamp_late) begin
           pending = search.late;
-          source = SOURCE_LATE;
-          next_search = search_from(search.late.value, carry, low, high);
-          ending = END_LATE;
+          source  = SOURCE_LATE;
+          ending  = END_LATE;
         end else begin
           pending = edge_point;
           source = SOURCE_EDGE;
           next_search = edge_search;
           phase = '{from_edge: 1'b1, steps: '0};
           ending = END_EDGE;
+          point_before = point_before || |(edge_onehot & edge_before);
         end
         mode = MODE_LOCK;
       end else if (mode == MODE_SEARCH) begin
@@ -528,11 +664,11 @@ module lvt_bitrec_nco
       value = verdict.value;
       has_decision = (mode != MODE_HUNT) && verdict.found;
       decided_pos = encode(decided_onehot);
-      // The floor leaves no decision for the last step, so it only flags one
-      if (has_decision && step == Steps - 1) late_decision = 1'b1;
-      if (has_decision && step < Steps - 1) begin
+      open_tail = has_decision;
+      if (has_decision) begin
         after = decided_set << 1;
-        if (start && value) begin
+        if (start && value && !can_i) begin
+          // false start
           mode   = MODE_HUNT;
           start  = 1'b0;
           ending = END_HELD;
@@ -549,7 +685,9 @@ module lvt_bitrec_nco
               3'(int'(decided_pos) + DecisionFloor - SPC) : '0;
           start = 1'b0;
           left = left - 1'b1;
-          if (left == '0) begin
+          if (!value) recessive = '0;
+          else if (recessive < RecessiveW'(HardSyncRun)) recessive = recessive + 1'b1;
+          if (left == '0 && !can_i) begin
             mode   = MODE_HUNT;
             ending = END_HELD;
           end else begin
@@ -587,7 +725,7 @@ module lvt_bitrec_nco
   endfunction
 
   near_t decided_point_q;  // last decided point in that word
-  logic [PosBits-1:0] edge_pos_q;  // last edge in that word
+  edge_pos_t edge_pos_q;  // last edge event of that word, counted from that word
   wide_t base_q;  // pending point from the start of that word
   wide_t point_now;  // pending point from the start of this word
 
@@ -597,7 +735,7 @@ module lvt_bitrec_nco
     if (ending_q == END_DECIDED || (from_word_q && (ending_q == END_EARLY || ending_q == END_LATE)))
       origin_now = add_near(decided_point_q, next_nominal_q);
     else if (ending_q == END_EDGE)
-      origin_now = add_near(near_t'({edge_pos_q, 8'h00}), edge_point_q);
+      origin_now = add_near(near_t'(signed'({edge_pos_q, 8'h00})), edge_point_q);
     else origin_now = base_q - word;
     unique case (ending_q)
       END_EARLY: clamp_now = -sjw;
@@ -609,54 +747,74 @@ module lvt_bitrec_nco
 
   // NARROW UPDATE
   // A word with events takes its narrow values from the steps, a word without
-  // from the wide point.
+  // from the wide point. The phase tables of the next word are the tables of
+  // the final phase moved on by the bits since its origin.
   near_t decided_point;
-  frac_t decided_frac, following_frac;
-  logic [StepW-1:0] following_step;
+  frac_t decided_frac;
 
   always_comb begin
     decided_frac = decided_phase.from_edge ? edge_fraction_q[decided_phase.steps] :
         state_fraction[decided_phase.steps];
     decided_point = {decided_value, decided_frac};
-    // A decision is never made in the last step, so the next index exists
-    following_step = decided_phase.steps + 1'b1;
-    following_frac = decided_phase.from_edge ? edge_fraction_q[following_step] :
-        state_fraction[following_step];
+
+    near_frac_d = phase.from_edge ? edge_fraction_q[phase.steps] : state_fraction[phase.steps];
+    for (int step = 0; step <= Steps; step++) begin
+      state_carry_d[step] = phase.from_edge ? edge_carry_q[int'(phase.steps) + step] :
+          state_carry[int'(phase.steps) + step];
+      state_low_d[step] = phase.from_edge ? edge_low_q[int'(phase.steps) + step] :
+          state_low[int'(phase.steps) + step];
+      state_high_d[step] = phase.from_edge ? edge_high_q[int'(phase.steps) + step] :
+          state_high[int'(phase.steps) + step];
+    end
 
     quiet_point_d = saturate(point_now);
-    quiet_frac_d = point_now[FracW-1:0];
     quiet_early_d = saturate(point_now - sjw);
     quiet_late_d = saturate(point_now + sjw);
     quiet_low_d = saturate(point_now + held_low_q);
     quiet_high_d = saturate(point_now + held_high_q);
+    quiet_window_d = ~ahead(quiet_point_d + int_t'(1));
+    quiet_early_edges_d = ~ahead(quiet_low_d);
+    quiet_late_edges_d = ahead(quiet_high_d + int_t'(1));
 
     run_d = (mode != MODE_HUNT);
     lock_d = (mode == MODE_LOCK);
     start_d = start;
     left_d = left;
     floor_d = floor_next;
+    recessive_d = recessive;
+    tail_hunt_d = open_tail ? hunt_edge_i & after : '0;
+    tail_sync_d = open_tail ? sync_edge_i & after : '0;
     if (!valid_i) begin
-      run_d   = restart_i ? 1'b0 : run_q;
-      lock_d  = restart_i ? 1'b0 : lock_q;
+      run_d = restart_i ? 1'b0 : run_q;
+      lock_d = restart_i ? 1'b0 : lock_q;
       start_d = restart_i ? 1'b0 : start_q;
-      left_d  = restart_i ? '0 : left_q;
+      left_d = restart_i ? '0 : left_q;
       floor_d = restart_i ? '0 : floor_q;
+      recessive_d = restart_i ? '0 : recessive_q;
+      tail_hunt_d = restart_i ? '0 : tail_hunt_q;
+      tail_sync_d = restart_i ? '0 : tail_sync_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q   <= 1'b0;
-      lock_q  <= 1'b0;
+      run_q <= 1'b0;
+      lock_q <= 1'b0;
       start_q <= 1'b0;
-      left_q  <= '0;
+      left_q <= '0;
       floor_q <= '0;
+      recessive_q <= '0;
+      tail_hunt_q <= '0;
+      tail_sync_q <= '0;
     end else if (enable_i) begin
-      run_q   <= run_d;
-      lock_q  <= lock_d;
+      run_q <= run_d;
+      lock_q <= lock_d;
       start_q <= start_d;
-      left_q  <= left_d;
+      left_q <= left_d;
       floor_q <= floor_d;
+      recessive_q <= recessive_d;
+      tail_hunt_q <= tail_hunt_d;
+      tail_sync_q <= tail_sync_d;
     end
   end
 
@@ -670,17 +828,25 @@ module lvt_bitrec_nco
       edge_pos_q <= '0;
       base_q <= '0;
       event_point_q <= '0;
-      event_frac_q <= '0;
       event_early_q <= '0;
       event_late_q <= '0;
       event_low_q <= '0;
       event_high_q <= '0;
       quiet_point_q <= '0;
-      quiet_frac_q <= '0;
       quiet_early_q <= '0;
       quiet_late_q <= '0;
       quiet_low_q <= '0;
       quiet_high_q <= '0;
+      event_window_q <= '0;
+      event_early_edges_q <= '0;
+      event_late_edges_q <= '0;
+      quiet_window_q <= '0;
+      quiet_early_edges_q <= '0;
+      quiet_late_edges_q <= '0;
+      near_frac_q <= '0;
+      state_carry_q <= '0;
+      state_low_q <= '0;
+      state_high_q <= '0;
     end else if (enable_i && valid_i) begin
       ending_q <= ending;
       quiet_q <= (ending == END_HELD);
@@ -689,24 +855,42 @@ module lvt_bitrec_nco
       edge_pos_q <= edge_pos;
       base_q <= point_now;
       event_point_q <= pending.value;
-      event_frac_q <= following_frac;
       event_early_q <= search.early.value;
       event_late_q <= search.late.value;
       event_low_q <= search.low;
       event_high_q <= search.high;
       quiet_point_q <= quiet_point_d;
-      quiet_frac_q <= quiet_frac_d;
       quiet_early_q <= quiet_early_d;
       quiet_late_q <= quiet_late_d;
       quiet_low_q <= quiet_low_d;
       quiet_high_q <= quiet_high_d;
+      event_window_q <= search.window;
+      event_early_edges_q <= search.early_edges;
+      event_late_edges_q <= search.late_edges;
+      quiet_window_q <= quiet_window_d;
+      quiet_early_edges_q <= quiet_early_edges_d;
+      quiet_late_edges_q <= quiet_late_edges_d;
+      near_frac_q <= near_frac_d;
+      state_carry_q <= state_carry_d;
+      state_low_q <= state_low_d;
+      state_high_q <= state_high_d;
     end
   end
 
   assign decision_o = valid_i ? decision : '0;
 
   // ASSERTIONS
-  `LVT_ASSERT(NcoNoLateDecision, enable_i && valid_i |-> !late_decision)
+  // A point realigned to an edge of the last word can only fall before this
+  // word when that word used every lane, and then the floor of its last
+  // decision reaches past its end.
+  logic full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) full_q <= 1'b0;
+    else if (enable_i && valid_i) full_q <= (lanes_used == ($clog2(DECISION_LANES + 1))'(DECISION_LANES));
+  end
+
+  `LVT_ASSERT(NcoPointInWord, enable_i && valid_i && !restart_i && point_before |-> full_q)
   `LVT_ASSERT(NcoWindowOrdered, enable_i && run_q && !lock_q |-> near_early <= near_late)
 
 endmodule
