@@ -175,6 +175,11 @@ Asynchronous bit timing (UART, LIN, CAN)
     at ``Bn + SJW`` (``ph > 0``) or ``Bn - SJW`` (``ph < 0``). Without such an
     edge ``B_(i+1) = Bn``. Later edges in the same window are ignored.
   - Moving a decision to the floor does not change ``B``.
+  - A false start (below) takes one of the ``DECISION_LANES`` decisions of
+    its word. A word that would hold a false start and ``DECISION_LANES``
+    further decisions exceeds this limit, and its last decision is placed at
+    the first allowed sample of the next word instead. It takes a glitch just
+    after a stop bit at the shortest periods to get there.
 
 UART
   The line idles high. Hunting looks for a falling edge (level 0 after level
@@ -186,17 +191,42 @@ UART
   edge after its decision. When that stop bit was decided low (a break or
   framing error), hunting first waits for a sample with the line high.
 
-LIN and CAN
-  Not built yet. The rules are fixed here so that the model and tests can be
-  written ahead.
+  After a restart (reset or commit) hunting first waits for an idle line, so
+  that a slot restarted in mid-frame does not decode the rest of that frame.
+  ``F = 1 + data + parity + stop`` is the frame length in bits and
+  ``I = ceil(F x T)`` the wait in whole samples. For a sample ``n``, ``a`` is
+  the later of the first sample of the restart word and the last edge before
+  ``n``. The wait ends at the first sample ``n`` at which the line was high at
+  ``a`` and ``n - a >= I``. From that sample on the hunting rule above
+  applies, so a falling edge at ``n`` itself can start a frame. Frames after
+  the first need no idle gap.
 
-  - LIN uses the UART timing with 8 data bits, no parity and one stop bit. A
-    break is a low period of at least 13 bit periods. Its end (the rising
-    edge) gives a break-end marker and bitrec hunts for the sync field.
-  - CAN hard-syncs on a falling (recessive-to-dominant) edge from hunting, and
-    later on a falling edge that follows at least 9 consecutive recessive
-    decisions. All other falling edges are resync edges. Rising edges never
-    resync. Decisions continue bit after bit.
+LIN
+  LIN runs the UART rules with 8 data bits, no parity and one stop bit,
+  whatever ``SLOT_UART`` holds, and without the idle wait.
+
+  Bitrec also measures every low period of the data line. When the line rises
+  at sample ``r`` after a low period that began with a falling edge at ``f``,
+  and ``r - f >= ceil(13 x T)``, a break-end marker (``MARK_BREAK_END``) is
+  placed at ``r``. Only falling edges from the first sample of the restart
+  word on count. Decisions during a break follow the UART rules unchanged: a
+  start bit, data bits of 0, a low stop bit, then hunting once the line has
+  risen.
+
+CAN
+  CAN hard-syncs from hunting on the first falling (recessive-to-dominant)
+  edge and then decides bit after bit without end, because bitrec knows no
+  frame length. There is no false start. Resync edges are falling edges only,
+  and rising edges never resync.
+
+  - Decisions form a run of recessive (1) values, which a dominant decision
+    ends. A restart clears the run.
+  - When the run holds at least 9 decisions, the first falling edge in the
+    window of the next bit (``d_i < e <= dn``) is a hard sync: the bit starts
+    at ``B_(i+1) = e`` with no SJW clamp.
+  - Every other falling edge in the window is a soft resync as above, so a bit
+    has at most one.
+  - The first decision after a hard sync carries the frame-start flag.
 
 Synchronous modes (SPI, I2C)
   - SPI. The select line is active when its level equals the CS polarity. CS

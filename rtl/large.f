@@ -6,6 +6,7 @@ rtl/lvt_glitch.sv
 rtl/lvt_front_scan.sv
 rtl/lvt_qualifier.sv
 rtl/lvt_front.sv
+rtl/lvt_bitrec_line.sv
 rtl/lvt_bitrec_nco.sv
 rtl/lvt_bitrec_spi.sv
 rtl/lvt_bitrec.sv

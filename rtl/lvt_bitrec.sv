@@ -24,14 +24,38 @@ module lvt_bitrec
     output marker_t   [    NumMarkers-1:0]          marker_o
 );
 
+  // MODES
+  logic async_mode, uart_mode, lin_mode, can_mode, spi_mode;
+
+  assign uart_mode  = (cfg_i.proto == PROTO_UART);
+  assign lin_mode   = (cfg_i.proto == PROTO_LIN);
+  assign can_mode   = (cfg_i.proto == PROTO_CAN);
+  assign spi_mode   = (cfg_i.proto == PROTO_SPI);
+  assign async_mode = uart_mode || lin_mode || can_mode;
+
+  // LIN frames are 8N1 whatever the UART fields say
+  logic [3:0] frame_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) frame_bits_q <= '0;
+    else if (lin_mode) frame_bits_q <= 4'd10;
+    else
+      frame_bits_q <= 4'd2 + 4'(cfg_i.uart_data_bits) + 4'(cfg_i.uart_parity != PARITY_NONE)
+          + 4'(cfg_i.uart_stop2);
+  end
+
   // STAGE 5: WORD, RESTART AND EDGE CANDIDATES
   word_tag_t tag_q;
-  logic enable_q, restart_q;
+  logic enable_q, restart_q, restart;
   logic [EpochW-1:0] epoch_q;
-  logic [SPC-1:0] data_level_q, data_edge_q, hunt_edge_q;
+  logic [SPC-1:0] data_level_q, hunt_edge_q, sync_edge_q;
   logic [SPC-1:0] take_q, assert_q, release_q;
-  logic [SPC-1:0] select_active, clock_active;
-  logic rising_clock;
+  logic [SPC-1:0] select_active, clock_active, data_fall, hunt_ok;
+  logic rising_clock, break_valid;
+  logic [PosW-1:0] break_pos;
+  marker_t break_marker_q;
+
+  assign restart = enable_i && (tag_i.epoch != epoch_q);
 
   always_comb begin
     rising_clock = (cfg_i.spi_cpol == cfg_i.spi_cpha);
@@ -39,7 +63,26 @@ module lvt_bitrec
       select_active[pos] = (level_i[LineSelect][pos] == cfg_i.spi_cs_high);
       clock_active[pos]  = edge_i[LineClock][pos] & (level_i[LineClock][pos] == rising_clock);
     end
+    data_fall = edge_i[LineData] & ~level_i[LineData];
   end
+
+  lvt_bitrec_line #(
+      .SPC(SPC)
+  ) u_line (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(enable_i && async_mode),
+      .valid_i(tag_i.valid),
+      .restart_i(restart),
+      .idle_wait_i(uart_mode),
+      .level_i(level_i[LineData]),
+      .edge_i(edge_i[LineData]),
+      .period_i(cfg_i.period),
+      .frame_bits_i(frame_bits_q),
+      .hunt_ok_o(hunt_ok),
+      .break_valid_o(break_valid),
+      .break_pos_o(break_pos)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,45 +93,36 @@ module lvt_bitrec
     end else begin
       tag_q <= tag_i;
       enable_q <= enable_i;
-      restart_q <= enable_i && (tag_i.epoch != epoch_q);
+      restart_q <= restart;
       if (enable_i) epoch_q <= tag_i.epoch;
     end
   end
 
+  // CAN resynchronizes on falling edges only
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_level_q <= '0;
-      data_edge_q <= '0;
       hunt_edge_q <= '0;
+      sync_edge_q <= '0;
       take_q <= '0;
       assert_q <= '0;
       release_q <= '0;
+      break_marker_q <= '0;
     end else if (enable_i) begin
       data_level_q <= level_i[LineData];
-      data_edge_q <= edge_i[LineData];
-      hunt_edge_q <= edge_i[LineData] & ~level_i[LineData];
+      hunt_edge_q <= data_fall & hunt_ok;
+      sync_edge_q <= can_mode ? data_fall : edge_i[LineData];
       take_q <= clock_active & select_active;
       assert_q <= edge_i[LineSelect] & select_active;
       release_q <= edge_i[LineSelect] & ~select_active;
+      break_marker_q <= '{valid: lin_mode && tag_i.valid && break_valid, kind: MARK_BREAK_END,
+                          pos: break_pos};
     end
   end
 
-  logic [3:0] frame_bits_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) frame_bits_q <= '0;
-    else
-      frame_bits_q <= 4'd2 + 4'(cfg_i.uart_data_bits) + 4'(cfg_i.uart_parity != PARITY_NONE)
-          + 4'(cfg_i.uart_stop2);
-  end
-
-  // MODES
-  logic uart_mode, spi_mode;
+  // DECISIONS AND MARKERS OF EACH MODE
   decision_t [DECISION_LANES-1:0] nco_decision, spi_decision;
-  marker_t [NumMarkers-1:0] spi_marker;
-
-  assign uart_mode = (cfg_i.proto == PROTO_UART);
-  assign spi_mode  = (cfg_i.proto == PROTO_SPI);
+  marker_t [NumMarkers-1:0] spi_marker, async_marker;
 
   lvt_bitrec_nco #(
       .SPC(SPC),
@@ -96,13 +130,13 @@ module lvt_bitrec
   ) u_nco (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .enable_i(enable_q && uart_mode),
+      .enable_i(enable_q && async_mode),
       .valid_i(tag_q.valid),
       .restart_i(restart_q),
-      .can_i(1'b0),
+      .can_i(can_mode),
       .level_i(data_level_q),
       .hunt_edge_i(hunt_edge_q),
-      .sync_edge_i(data_edge_q),
+      .sync_edge_i(sync_edge_q),
       .period_i(cfg_i.period),
       .sample_point_i(cfg_i.sample_point),
       .sjw_i(cfg_i.sjw),
@@ -127,6 +161,11 @@ module lvt_bitrec
       .marker_o(spi_marker)
   );
 
+  always_comb begin
+    async_marker = '0;
+    async_marker[0] = tag_q.valid ? break_marker_q : '0;
+  end
+
   // STAGE 6: OUTPUT REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,14 +176,21 @@ module lvt_bitrec
       tag_o <= tag_q;
       decision_o <= '0;
       marker_o <= '0;
-      if (enable_q && uart_mode) decision_o <= nco_decision;
-      if (enable_q && spi_mode) begin
-        decision_o <= spi_decision;
-        marker_o   <= spi_marker;
+      if (enable_q) begin
+        unique case (cfg_i.proto)
+          PROTO_UART, PROTO_LIN, PROTO_CAN: begin
+            decision_o <= nco_decision;
+            marker_o   <= async_marker;
+          end
+          PROTO_SPI: begin
+            decision_o <= spi_decision;
+            marker_o   <= spi_marker;
+          end
+          default: ;
+        endcase
       end
     end
   end
-
   // ASSERTIONS
   // The spacing check counts samples since the last decision across words and
   // starts afresh at a restart, because a restart also clears the floor.

@@ -2,6 +2,7 @@ package bitrec_tb_pkg;
   import lvt_pkg::*;
 
   localparam longint Never = -(64'sd1 <<< 60);
+  localparam longint SpcWatch = 16;  // word length of the boundary count, the large build
 
   // LINE STREAM
   // A line is a list of transition samples. Reading must advance one sample
@@ -60,7 +61,7 @@ package bitrec_tb_pkg;
     rand bit cpol, cpha, cs_high;
     rand int unsigned range_pick;
 
-    constraint c_proto {proto inside {PROTO_UART, PROTO_SPI};}
+    constraint c_proto {proto inside {PROTO_UART, PROTO_LIN, PROTO_CAN, PROTO_SPI};}
     constraint c_range {
       range_pick dist {
         0 := 85,
@@ -111,7 +112,17 @@ package bitrec_tb_pkg;
     endfunction
 
     function int frame_bits();
+      if (proto == PROTO_LIN) return 10;
       return 2 + int'(data_bits) + int'(parity != PARITY_NONE) + int'(stop2);
+    endfunction
+
+    // Idle wait of a restarted UART and LIN break length, in whole samples
+    function longint idle_samples();
+      return (longint'(frame_bits()) * period_fixed() + 255) >>> 8;
+    endfunction
+
+    function longint break_samples();
+      return (13 * period_fixed() + 255) >>> 8;
     endfunction
 
     function slot_cfg_t packed_cfg();
@@ -222,6 +233,16 @@ package bitrec_tb_pkg;
       return edge_time;
     endfunction
 
+    // Bits on the data line from time start, returns the end of the last bit
+    function real bit_stream(real start, real bit_time, bit bits[$]);
+      real edge_time = start;
+      foreach (bits[index]) begin
+        lines[LineData].drive(place(edge_time), bits[index], planned[LineData]);
+        edge_time += bit_time;
+      end
+      return edge_time;
+    endfunction
+
     // One SPI transfer from time start, returns its end
     function real spi_frame(real start, real half, int bits, bit cpol, bit cpha, bit cs_high);
       real edge_time = start;
@@ -278,12 +299,20 @@ package bitrec_tb_pkg;
     longint decision_at;
     int bit_index;
 
-    // SPI state
-    bit select_known;
+    bit sof_next;
+    int recessive;  // CAN: run of recessive decisions
+
+    // idle wait and low period of the data line
+    bit idle_done;
+    bit idle_fresh;
+    longint idle_from;
+    bit low_valid;
+    longint low_from;
 
     // coverage
     int unsigned resync_inside, clamp_late, clamp_early, floor_raised, false_starts, rate_errors;
     int unsigned cs_asserts, cs_releases, hard_syncs, breaks;
+    int unsigned idle_blocked, break_marks, break_misses, can_rehard, boundary_resyncs;
 
     function new();
       restart();
@@ -295,6 +324,45 @@ package bitrec_tb_pkg;
       hunt_after = Never;
       last_decision = Never;
       bit_index = 0;
+      sof_next = 1'b0;
+      recessive = 0;
+      idle_done = 1'b0;
+      idle_fresh = 1'b1;
+      low_valid = 1'b0;
+    endfunction
+
+    // The idle wait counts from the first sample of the restart word
+    function void restart_from(longint sample);
+      restart();
+      idle_from  = sample;
+      idle_fresh = 1'b0;
+    endfunction
+
+    // UART idle wait and LIN break end, from the line alone
+    function void line_watch(longint n, bit level, bit changed);
+      if (idle_fresh) begin
+        idle_from  = n;
+        idle_fresh = 1'b0;
+      end
+      if (!idle_done) begin
+        if (changed && !level && n - idle_from >= cfg.idle_samples()) idle_done = 1'b1;
+        else if (changed) begin
+          if (!level && hunting && n > hunt_after) idle_blocked++;
+          idle_from = n;
+        end else if (level && n - idle_from >= cfg.idle_samples()) idle_done = 1'b1;
+      end
+      if (changed && !level) begin
+        low_valid = 1'b1;
+        low_from  = n;
+      end else if (changed && low_valid) begin
+        low_valid = 1'b0;
+        if ((n - low_from) * 256 >= 13 * cfg.period_fixed()) begin
+          if (cfg.proto == PROTO_LIN) markers.push_back('{sample: n, kind: MARK_BREAK_END});
+          break_marks++;
+        end else if ((n - low_from) * 256 >= 12 * cfg.period_fixed()) begin
+          break_misses++;
+        end
+      end
     endfunction
 
     static function longint floor_div(longint value);
@@ -315,21 +383,32 @@ package bitrec_tb_pkg;
       decision_at = raise(nominal_decision);
     endfunction
 
-    function void uart_sample(longint n, bit level, bit changed);
+    // UART, LIN and CAN
+    function void async_sample(longint n, bit level, bit changed);
       longint sjw = longint'(cfg.sjw) << 8;
+      bit can = (cfg.proto == PROTO_CAN);
+      bit fall = changed && !level;
+      bit resync_edge = can ? fall : changed;
+      line_watch(n, level, changed);
       if (hunting) begin
-        if (changed && !level && n > hunt_after) begin
+        if (fall && n > hunt_after && (cfg.proto != PROTO_UART || idle_done)) begin
           hunting = 1'b0;
           searching = 1'b0;
           bit_index = 0;
+          sof_next = 1'b1;
           bit_start = n << 8;
           decision_at = raise(floor_div(bit_start + cfg.point_fixed()));
           hard_syncs++;
         end
       end else if (searching) begin
-        if (changed && n <= nominal_decision) begin
+        if (resync_edge && n <= nominal_decision) begin
           longint phase = (n << 8) - nominal_start;
-          if (phase <= sjw && -phase <= sjw) begin
+          if (n % SpcWatch == 0 || n % SpcWatch == SpcWatch - 1) boundary_resyncs++;
+          if (can && recessive >= 9) begin
+            bit_start = n << 8;
+            sof_next  = 1'b1;
+            can_rehard++;
+          end else if (phase <= sjw && -phase <= sjw) begin
             bit_start = n << 8;
             resync_inside++;
           end else if (phase > 0) begin
@@ -347,15 +426,18 @@ package bitrec_tb_pkg;
       end
 
       if (!hunting && !searching && n == decision_at) begin
-        if (bit_index == 0 && level) begin
+        if (!can && bit_index == 0 && level) begin
           hunting = 1'b1;
           hunt_after = n;
+          sof_next = 1'b0;
           false_starts++;
         end else begin
-          decisions.push_back('{sample : n, value: level, sof: bit_index == 0});
+          decisions.push_back('{sample : n, value: level, sof: sof_next});
+          sof_next = 1'b0;
           last_decision = n;
           bit_index++;
-          if (bit_index == cfg.frame_bits()) begin
+          recessive = level ? recessive + 1 : 0;
+          if (!can && bit_index == cfg.frame_bits()) begin
             if (!level) breaks++;
             hunting = 1'b1;
             hunt_after = n;
@@ -390,14 +472,14 @@ package bitrec_tb_pkg;
 
     // Earliest sample at which a quiet line can still change the state
     function longint next_action();
-      if (cfg.proto != PROTO_UART || hunting) return -Never;
+      if (!(cfg.proto inside {PROTO_UART, PROTO_LIN, PROTO_CAN}) || hunting) return -Never;
       if (searching) return nominal_decision;
       return decision_at;
     endfunction
 
     function void sample (longint n, bit level[NumLines], bit changed[NumLines]);
       case (cfg.proto)
-        PROTO_UART: uart_sample(n, level[LineData], changed[LineData]);
+        PROTO_UART, PROTO_LIN, PROTO_CAN: async_sample(n, level[LineData], changed[LineData]);
         PROTO_SPI:
         spi_sample(n, level[LineClock], changed[LineClock], level[LineData], level[LineSelect],
                    changed[LineSelect]);

@@ -2,7 +2,7 @@
 set -u
 cd "$(dirname "$0")/../../.."
 root=$(pwd)
-tests=${TESTS:-"uart_random:1 uart_random:2 uart_random:3 spi_random:1 spi_random:2 spi_fast:1 spi_fast:2 boundary:1 boundary:2 period8:1 sjw_clamp:1 sjw_clamp:2 reset_idle:1 period_max:1"}
+tests=${TESTS:-"uart_random:1 uart_random:2 uart_random:3 spi_random:1 spi_random:2 spi_fast:1 spi_fast:2 boundary:1 boundary:2 period8:1 sjw_clamp:1 sjw_clamp:2 reset_idle:1 period_max:1 can_frames:1 can_error:1 can_boundary:1 lin:1 uart_restart:1"}
 long=${LONG:-0}  # 1 for the full lengths
 plusargs=""
 [ "$long" = 1 ] && plusargs="+long"
@@ -18,7 +18,7 @@ build_one() {
     --x-assign unique --x-initial unique \
     -GSPC="$spc" -GDECISION_LANES="$lanes" \
     -Irtl --top-module tb_bitrec --Mdir "$dir/obj" -o tb_bitrec \
-    rtl/lvt_pkg.sv rtl/lvt_bitrec_nco.sv rtl/lvt_bitrec_spi.sv rtl/lvt_bitrec.sv \
+    rtl/lvt_pkg.sv rtl/lvt_bitrec_line.sv rtl/lvt_bitrec_nco.sv rtl/lvt_bitrec_spi.sv rtl/lvt_bitrec.sv \
     dv/unit/bitrec/bitrec_tb_pkg.sv dv/unit/bitrec/tb_bitrec.sv >"$dir/build.log" 2>&1
 }
 

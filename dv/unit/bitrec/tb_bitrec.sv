@@ -51,6 +51,7 @@ module tb_bitrec;
   bitrec_generator generator;
   bitrec_ref model;
   longint now;  // next sample index
+  longint idle_until;  // UART traffic starts after the idle wait of a restart
   logic [EpochW-1:0] epoch;
   int bubble_permille;
   int unsigned errors, words_checked, full_words, marker_overflows, decisions_checked;
@@ -199,7 +200,8 @@ module tb_bitrec;
 
   task automatic new_epoch();
     epoch = epoch + 1'b1;
-    model.restart();
+    model.restart_from(now);
+    idle_until = now + config_now.idle_samples() + 1;
   endtask
 
   // Commit a configuration: flush, new epoch, optional idle gap with the slot off
@@ -210,7 +212,8 @@ module tb_bitrec;
     model.cfg = next;
     epoch = epoch + 1'b1;
     repeat (idle_words) clock_word(1'b1, 1'b0);
-    model.restart();
+    model.restart_from(now);
+    idle_until = now + config_now.idle_samples() + 1;
   endtask
 
   task automatic do_reset();
@@ -220,7 +223,8 @@ module tb_bitrec;
     pipeline.delete();
     repeat (2) tick();
     rst_n = 1'b1;
-    model.restart();
+    model.restart_from(now);
+    idle_until = now + config_now.idle_samples() + 1;
   endtask
 
   // STREAMS
@@ -231,6 +235,7 @@ module tb_bitrec;
   task automatic uart_traffic(int frames, real bit_time, int gap_max, int false_permille,
                               int break_permille, int tail_bits = 2);
     real start = real'(now) + $urandom_range(0, 40);
+    if (start < real'(idle_until)) start = real'(idle_until) + $urandom_range(0, 40);
     for (int index = 0; index < frames; index++) begin
       int kind = 0;
       if ($urandom_range(999) < false_permille) kind = 2;
@@ -374,16 +379,24 @@ module tb_bitrec;
     end
   endtask
 
+  // The top of the period range. The short run uses CAN, which has no idle
+  // wait after the commit, and the long run a UART frame after its idle wait.
   task automatic test_period_max();
     bitrec_config next;
     longint period = longint'(1) << 32;
-    next = fixed_uart(period, period / 2 + 77, 24'hffffff, 5);
+    if (long_run) next = fixed_uart(period, period / 2 + 77, 24'hfffff0, 5);
+    else next = fixed_async(PROTO_CAN, period, period / 2 + 77, 24'hfffff0);
     park_lines(next);
     apply_config(next, 0);
     bubble_permille = 20;
     generator.jitter = 3.0;
     generator.glitch_permille = 0;
-    uart_traffic(1, real'(1 << 24) * 1.01, 0, 0, 0, long_run ? 2 : 0);
+    if (long_run) begin
+      uart_traffic(1, real'(1 << 24) * 1.01, 0, 0, 0, 2);
+    end else begin
+      bit bits[$] = '{1'b0, 1'b1, 1'b0};
+      send_bits(bits, real'(1 << 24) * 1.01, 0);
+    end
   endtask
 
   task automatic test_sjw_clamp();
@@ -419,6 +432,220 @@ module tb_bitrec;
     uart_traffic(4, period, 1, 0, 0);
   endtask
 
+  // CAN AND LIN STREAMS
+  // Base-format data frame from SOF to the end of EOF, stuffed, with the ACK
+  // slot driven dominant
+  function automatic void can_frame(int id, int data_bytes, ref bit bits[$]);
+    bit raw[$];
+    logic [14:0] crc;
+    int run;
+    bit last;
+    raw.push_back(1'b0);
+    for (int index = 10; index >= 0; index--) raw.push_back(id[index]);
+    repeat (3) raw.push_back(1'b0);
+    for (int index = 3; index >= 0; index--) raw.push_back(data_bytes[index]);
+    for (int count = 0; count < data_bytes; count++) begin
+      logic [7:0] value = 8'($urandom_range(255));
+      for (int index = 7; index >= 0; index--) raw.push_back(value[index]);
+    end
+    crc = '0;
+    foreach (raw[index]) begin
+      bit next = raw[index] ^ crc[14];
+      crc = crc << 1;
+      if (next) crc = crc ^ 15'h4599;
+    end
+    for (int index = 14; index >= 0; index--) raw.push_back(crc[index]);
+    run  = 0;
+    last = 1'b1;
+    foreach (raw[index]) begin
+      bits.push_back(raw[index]);
+      if (raw[index] == last) run++;
+      else begin
+        run  = 1;
+        last = raw[index];
+      end
+      if (run == 5) begin
+        bits.push_back(~last);
+        last = ~last;
+        run  = 1;
+      end
+    end
+    bits.push_back(1'b1);
+    bits.push_back(1'b0);
+    bits.push_back(1'b1);
+    repeat (7) bits.push_back(1'b1);
+  endfunction
+
+  // A frame cut by a stuff error: six dominant bits, error flag, delimiter
+  function automatic void can_error_frame(int id, ref bit bits[$]);
+    bit frame[$];
+    int cut;
+    can_frame(id, $urandom_range(1, 8), frame);
+    cut = $urandom_range(14, frame.size() - 12);
+    for (int index = 0; index < cut; index++) bits.push_back(frame[index]);
+    repeat (6 + $urandom_range(0, 6)) bits.push_back(1'b0);
+    repeat (8) bits.push_back(1'b1);
+  endfunction
+
+  // Send bits at a bit time and run until they are decided
+  task automatic send_bits(bit bits[$], real bit_time, int tail_bits);
+    real start = real'(now) + $urandom_range(0, 15);
+    real stop_time = generator.bit_stream(start, bit_time, bits);
+    run_until(longint'(stop_time) + longint'(tail_bits) * longint'(bit_time) + 4 * SPC);
+  endtask
+
+  function automatic bitrec_config fixed_async(proto_e proto, longint period, longint point,
+                                               int sjw);
+    bitrec_config next = fixed_uart(period, point, sjw, 8);
+    next.proto = proto;
+    return next;
+  endfunction
+
+  function automatic bitrec_config random_can();
+    longint period = longint'($urandom_range(8 * 256, 48 * 256));
+    int sjw_max = int'((period - 6 * 256) >> 8);
+    if ($urandom_range(4) == 0) period = longint'($urandom_range(49 * 256, 4000 * 256));
+    sjw_max = int'((period - 6 * 256) >> 8);
+    return fixed_async(PROTO_CAN, period, period * longint'($urandom_range(55, 88)) / 100,
+                       $urandom_range(0, sjw_max < 4 ? sjw_max : 4));
+  endfunction
+
+  // Frames with a stuff bit after the last identifier bit, random frames and
+  // SOF in the second or third intermission bit
+  task automatic test_can_frames(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      bitrec_config next = random_can();
+      real bit_time;
+      bit bits[$];
+      park_lines(next);
+      apply_config(next, 0);
+      bubble_permille = $urandom_range(2) * 50;
+      generator.glitch_permille = 0;
+      generator.jitter = $urandom_range(1) ? 0.5 : 0.0;
+      bit_time = real'(next.period_fixed()) / 256.0 * (1.0 + rate_error());
+      for (int frame = 0; frame < 4; frame++) begin
+        can_frame(frame == 0 ? 'h7e0 : $urandom_range(0, 'h7ff), $urandom_range(0, 8), bits);
+        repeat ($urandom_range(1, 3)) bits.push_back(1'b1);
+      end
+      repeat (12) bits.push_back(1'b1);
+      send_bits(bits, bit_time, 2);
+    end
+  endtask
+
+  // Stuff error mid-frame, then back-to-back frames with SOF in the second
+  // and third intermission bits, at +3% and -3%
+  task automatic test_can_error();
+    for (int round = 0; round < 8; round++) begin
+      bitrec_config next = random_can();
+      real bit_time;
+      bit bits[$];
+      park_lines(next);
+      apply_config(next, 0);
+      bubble_permille = (round % 2) * 50;
+      generator.glitch_permille = 0;
+      generator.jitter = 0.0;
+      bit_time = real'(next.period_fixed()) / 256.0 * (round % 4 < 2 ? 1.03 : 0.97);
+      can_frame($urandom_range(0, 'h7ff), 2, bits);
+      bits.push_back(1'b1);
+      can_error_frame($urandom_range(0, 'h7ff), bits);
+      for (int frame = 0; frame < 3; frame++) begin
+        // intermission bits before the next SOF: 1 or 2
+        repeat (1 + (frame + round) % 2) bits.push_back(1'b1);
+        can_frame($urandom_range(0, 'h7ff), $urandom_range(0, 8), bits);
+      end
+      repeat (12) bits.push_back(1'b1);
+      send_bits(bits, bit_time, 2);
+    end
+  endtask
+
+  // 8 samples per bit with an edge near the word boundary between two
+  // decisions
+  task automatic test_can_boundary();
+    for (int round = 0; round < 16; round++) begin
+      bitrec_config next = fixed_async(PROTO_CAN, 8 * 256, longint'($urandom_range(4 * 256, 6 * 256)),
+                                       $urandom_range(1, 2));
+      bit bits[$];
+      park_lines(next);
+      apply_config(next, 0);
+      bubble_permille = (round % 2) * 50;
+      generator.glitch_permille = 0;
+      generator.jitter = 0.0;
+      for (int frame = 0; frame < 3; frame++) begin
+        can_frame($urandom_range(0, 'h7ff), $urandom_range(0, 8), bits);
+        repeat (3) bits.push_back(1'b1);
+      end
+      send_bits(bits, round % 2 ? 8.24 : 7.76, 2);
+    end
+  endtask
+
+  // LIN header and response as 8N1 bytes after a break of a given length
+  function automatic void lin_bytes(int count, ref bit bits[$]);
+    for (int index = 0; index < count; index++) begin
+      logic [7:0] value = (index == 0) ? 8'h55 : 8'($urandom_range(255));
+      bits.push_back(1'b0);
+      for (int bit_index = 0; bit_index < 8; bit_index++) bits.push_back(value[bit_index]);
+      bits.push_back(1'b1);
+      if ($urandom_range(3) == 0) bits.push_back(1'b1);
+    end
+  endfunction
+
+  task automatic lin_frame(longint break_length, real bit_time);
+    bit bits[$];
+    longint fall = now + longint'($urandom_range(3, 30));
+    real start;
+    generator.lines[LineData].drive(fall, 1'b0, generator.planned[LineData]);
+    generator.lines[LineData].drive(fall + break_length, 1'b1, generator.planned[LineData]);
+    start = real'(fall + break_length) + bit_time * (1.0 + $urandom_range(0, 10) / 10.0);
+    lin_bytes($urandom_range(2, 10), bits);
+    start = generator.bit_stream(start, bit_time, bits);
+    run_until(longint'(start) + 2 * longint'(bit_time) + 4 * SPC);
+  endtask
+
+  // Breaks of exactly 13 T and one sample less, then frames at 3% mismatch
+  task automatic test_lin(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      longint period = round < 2 ? longint'($urandom_range(8 * 256, 24 * 256)) :
+          longint'($urandom_range(8 * 256, 400 * 256));
+      bitrec_config next = fixed_async(PROTO_LIN, period, period / 2, $urandom_range(0, 2));
+      real bit_time = real'(period) / 256.0;
+      park_lines(next);
+      apply_config(next, 0);
+      bubble_permille = (round % 2) * 50;
+      generator.glitch_permille = 0;
+      generator.jitter = 0.0;
+      lin_frame(next.break_samples(), bit_time * (1.0 + rate_error()));
+      lin_frame(next.break_samples() - 1, bit_time * (1.0 + rate_error()));
+      lin_frame(next.break_samples() + longint'($urandom_range(0, 40)), bit_time * 1.03);
+      lin_frame(next.break_samples() + longint'($urandom_range(0, 40)), bit_time * 0.97);
+    end
+  endtask
+
+  // A restart in mid-frame, frames without the idle gap, then after it
+  task automatic test_uart_restart(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      real period;
+      real start;
+      longint restart_at;
+      random_config(PROTO_UART, 0);
+      period = real'(config_now.period_fixed()) / 256.0;
+      bubble_permille = (round % 2) * 50;
+      generator.glitch_permille = 0;
+      generator.jitter = 0.0;
+      uart_traffic(1, period, 0, 0, 0);
+
+      // restart a few bits into a frame, which is followed by close frames
+      start = real'(now) + 5.0;
+      restart_at = longint'(start + period * $urandom_range(1, config_now.frame_bits() - 1));
+      for (int frame = 0; frame < 3; frame++)
+      start = generator.uart_frame(start, period, int'(config_now.data_bits), config_now.parity,
+                                   config_now.stop2, 0) + period * $urandom_range(0, 1);
+      run_until(restart_at);
+      new_epoch();
+      run_until(longint'(start) + 4 * SPC);
+      uart_traffic(3, period * (1.0 + rate_error()), 1, 0, 0);
+    end
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -431,8 +658,10 @@ module tb_bitrec;
     model = new();
     config_now = fixed_uart(16 * 256, 8 * 256, 1, 8);
     model.cfg = config_now;
+    model.restart_from(0);
     cfg = config_now.packed_cfg();
     now = 0;
+    idle_until = config_now.idle_samples() + 1;
     epoch = '0;
     bubble_permille = 0;
     enable = 1'b0;
@@ -452,6 +681,11 @@ module tb_bitrec;
       "period_max": test_period_max();
       "sjw_clamp": test_sjw_clamp();
       "reset_idle": test_reset_idle();
+      "can_frames": test_can_frames(long_run ? 40 : 12);
+      "can_error": test_can_error();
+      "can_boundary": test_can_boundary();
+      "lin": test_lin(long_run ? 24 : 8);
+      "uart_restart": test_uart_restart(long_run ? 20 : 6);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
@@ -466,6 +700,10 @@ module tb_bitrec;
       "spi_fast": coverage_ok = model.rate_errors > 0 && marker_overflows > 0;
       "uart_random":
       coverage_ok = model.false_starts > 0 && model.breaks > 0 && model.clamp_early > 0;
+      "can_error": coverage_ok = model.can_rehard > 0;
+      "can_boundary": coverage_ok = model.boundary_resyncs > 0 && full_words > 0;
+      "lin": coverage_ok = model.break_marks > 0 && model.break_misses > 0 && markers_checked > 0;
+      "uart_restart": coverage_ok = model.idle_blocked > 0 && decisions_checked > 0;
       default: coverage_ok = decisions_checked > 0;
     endcase
 
@@ -478,6 +716,10 @@ module tb_bitrec;
         model.hard_syncs, model.resync_inside, model.clamp_late, model.clamp_early,
         model.floor_raised, model.false_starts, model.breaks, model.rate_errors, model.cs_asserts,
         model.cs_releases);
+    $display(
+        "  model: idle blocked %0d, break marks %0d, break misses %0d, CAN hard resync %0d, boundary resync %0d",
+        model.idle_blocked, model.break_marks, model.break_misses, model.can_rehard,
+        model.boundary_resyncs);
     if (errors != 0 || !coverage_ok || decisions_checked == 0) begin
       $display("FAIL %s seed %0d: %0d errors, coverage %s", test_name, seed, errors,
                coverage_ok ? "ok" : "missed");
