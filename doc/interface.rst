@@ -175,6 +175,11 @@ Asynchronous bit timing (UART, LIN, CAN)
     at ``Bn + SJW`` (``ph > 0``) or ``Bn - SJW`` (``ph < 0``). Without such an
     edge ``B_(i+1) = Bn``. Later edges in the same window are ignored.
   - Moving a decision to the floor does not change ``B``.
+  - A false start (below) takes one of the ``DECISION_LANES`` decisions of
+    its word. A word that would hold a false start and ``DECISION_LANES``
+    further decisions exceeds this limit, and its last decision is placed at
+    the first allowed sample of the next word instead. It takes a glitch just
+    after a stop bit at the shortest periods to get there.
 
 UART
   The line idles high. Hunting looks for a falling edge (level 0 after level
@@ -186,33 +191,44 @@ UART
   edge after its decision. When that stop bit was decided low (a break or
   framing error), hunting first waits for a sample with the line high.
 
-  After a restart the first frame needs an idle line. With ``F`` the frame
-  length in bits (``1 + data + parity + stop``), a falling edge at sample ``e``
-  can start the first frame only when the line is high at every sample from
-  ``a`` to ``e - 1`` and ``e - a >= floor(F * T)``, where ``a`` is the later of
-  the first sample of the restart word and the last rising edge. This keeps a
-  slot that restarts in mid-frame from decoding the rest of that frame. Later
-  frames follow the hunting rule above without this wait.
+  After a restart (reset or commit) hunting first waits for an idle line, so
+  that a slot restarted in mid-frame does not decode the rest of that frame.
+  ``F = 1 + data + parity + stop`` is the frame length in bits and
+  ``I = ceil(F x T)`` the wait in whole samples. For a sample ``n``, ``a`` is
+  the later of the first sample of the restart word and the last edge before
+  ``n``. The wait ends at the first sample ``n`` at which the line was high at
+  ``a`` and ``n - a >= I``. From that sample on the hunting rule above
+  applies, so a falling edge at ``n`` itself can start a frame. Frames after
+  the first need no idle gap.
 
 LIN
   LIN runs the UART rules with 8 data bits, no parity and one stop bit,
-  whatever the UART fields say, and without the idle wait after a restart. In
-  addition every low period of the data line is measured. When the line rises
-  at sample ``r`` after a low period that began with a falling edge at sample
-  ``f``, and ``r - f >= 13 T`` (``T`` with its fraction), a break-end marker is
-  placed at ``r``. A low period that began before the restart word is not
-  measured. Decisions during a break follow the UART rules unchanged.
+  whatever ``SLOT_UART`` holds, and without the idle wait.
+
+  Bitrec also measures every low period of the data line. When the line rises
+  at sample ``r`` after a low period that began with a falling edge at ``f``,
+  and ``r - f >= ceil(13 x T)``, a break-end marker (``MARK_BREAK_END``) is
+  placed at ``r``. Only falling edges from the first sample of the restart
+  word on count. Decisions during a break follow the UART rules unchanged: a
+  start bit, data bits of 0, a low stop bit, then hunting once the line has
+  risen.
 
 CAN
   After a restart, CAN bit recovery starts a bit at the first sample of the
   restart word (``B0`` is that sample, with no frame-start flag) and then
-  decides bit after bit without end, since bit recovery knows no frame
-  length. An idle bus therefore gives recessive decisions, which the decoder
-  counts before its first start of frame. A falling (recessive-to-dominant)
-  edge that follows at least 9 consecutive recessive (1) decisions is a hard
-  sync, and the first decision after it carries the frame-start flag. All
-  other falling edges in a resync window are resync edges. Rising edges never
-  resync.
+  decides bit after bit without end, because bitrec knows no frame length. An
+  idle bus therefore gives recessive decisions, which the decoder counts
+  before its first start of frame. There is no false start. Resync edges are
+  falling (recessive-to-dominant) edges only, and rising edges never resync.
+
+  - Decisions form a run of recessive (1) values, which a dominant decision
+    ends. A restart clears the run.
+  - When the run holds at least 9 decisions, the first falling edge in the
+    window of the next bit (``d_i < e <= dn``) is a hard sync: the bit starts
+    at ``B_(i+1) = e`` with no SJW clamp.
+  - Every other falling edge in the window is a soft resync as above, so a bit
+    has at most one.
+  - The first decision after a hard sync carries the frame-start flag.
 
 Synchronous modes (SPI, I2C)
   - SPI. The select line is active when its level equals the CS polarity. CS
