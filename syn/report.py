@@ -6,6 +6,8 @@ import re
 import sys
 
 CORNERS = ("slow", "fast")
+# Pre-placement slack keeps 10% of the 15.625 ns period for wires.
+WIRE_MARGIN = 1.5625
 UNIT_LINE = re.compile(
     r"unit (\S+) endpoints (\d+) setup (\S+) hold (\S+) setup_failing (\d+) hold_failing (\d+)"
     r" untimed (\d+)$")
@@ -177,6 +179,9 @@ def main():
                    f"{totals['hold_wns']:10.3f} {totals['hold_tns']:10.3f}")
         if totals["setup_wns"] < 0:
             failures.append(f"negative setup slack at the {corner} corner")
+        elif totals["setup_wns"] < WIRE_MARGIN:
+            failures.append(f"setup slack {totals['setup_wns']:.3f} ns at the {corner} corner is"
+                            f" below the {WIRE_MARGIN:.2f} ns kept for wires before placement")
         if totals["hold_wns"] < 0:
             failures.append(f"negative hold slack at the {corner} corner")
     out.append("")

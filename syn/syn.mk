@@ -13,15 +13,34 @@ SYN_TOP_seq := lvt_seq
 SYN_LIST_seq := rtl/large.f
 SYN_PARAMS_seq := NUM_SLOTS=4 SPC=16 NUM_STATES=8 NUM_COUNTERS=4 NUM_TIMERS=2 NUM_CONDITIONS=8
 
+SYN_TOP_slot := lvt_slot
+SYN_LIST_slot := rtl/large.f
+SYN_PARAMS_slot := SPC=16 DECISION_LANES=3
+
+SYN_TOP_tree := lvt_tree
+SYN_LIST_tree := rtl/large.f
+SYN_PARAMS_tree := SPC=16 NUM_SLOTS=4 NUM_CONDITIONS=8 DECISION_LANES=3
+
+SYN_TOP_front := lvt_front
+SYN_LIST_front := rtl/large.f
+SYN_PARAMS_front := NUM_CHANNELS=16 SPC=16 NUM_SLOTS=4
+
+SYN_TOP_regs := lvt_regs
+SYN_LIST_regs := rtl/large.f
+SYN_PARAMS_regs := NUM_CHANNELS=16 SPC=16 NUM_SLOTS=4 NUM_STATES=8 NUM_COUNTERS=4 NUM_TIMERS=2 \
+  NUM_CONDITIONS=8 DECISION_LANES=3
+
+SYN_UNITS := bitrec seq slot tree front regs
+
 .PHONY: synth synth-unit
 .PRECIOUS: $(SYN_OUT)/%/netlist.v
 
 synth: $(SYN_OUT)/large/sta_slow.txt $(SYN_OUT)/large/sta_fast.txt
 	python3 syn/report.py $(SYN_OUT)/large
 
-synth-unit: $(foreach unit,bitrec seq,$(SYN_OUT)/$(unit)/sta_slow.txt $(SYN_OUT)/$(unit)/sta_fast.txt)
+synth-unit: $(foreach unit,$(SYN_UNITS),$(SYN_OUT)/$(unit)/sta_slow.txt $(SYN_OUT)/$(unit)/sta_fast.txt)
 	@status=0; \
-	for unit in bitrec seq; do python3 syn/report.py $(SYN_OUT)/$$unit || status=1; done; \
+	for unit in $(SYN_UNITS); do python3 syn/report.py $(SYN_OUT)/$$unit || status=1; done; \
 	exit $$status
 
 # ABC can hang on a long TMPDIR when TERM is unset.
