@@ -22,6 +22,11 @@ class lvt_model;
   int unsigned epoch;
   int unsigned slot_epoch;  // epoch the slots last restarted in
 
+  // slot controllers, RUN bits of the last processed word and where they changed
+  bit [MaxSlots-1:0] run_bits;
+  longint unsigned run_change_word[$];
+  bit [MaxSlots-1:0] run_change_bits[$];
+
   // refused commits
   bit commit_refused;  // sticky ERROR.COMMIT_REFUSED
   bit [11:0] error_addr;  // kept until the next refused commit
@@ -42,6 +47,7 @@ class lvt_model;
     words_pushed = 0;
     epoch = 0;
     slot_epoch = 0;
+    run_bits = '0;
     commit_refused = 0;
     error_addr = '0;
   endfunction
@@ -127,12 +133,16 @@ class lvt_model;
 
     front.filter(word, next_word, cfg, filtered, previous);
 
-    // Words of an older epoch only feed the filter and line history.
+    // Words of an older epoch only feed the filter and line history, and the
+    // slot controllers keep their state through them.
     if (word_epoch != epoch) return;
     if (slot_epoch != epoch) begin
       foreach (slots[s]) slots[s].restart();
       foreach (qualifiers[q]) qualifiers[q].restart();
       slot_epoch = epoch;
+      note_run(index, '0);
+    end else begin
+      note_run(index, active_slots());
     end
 
     base = longint'(index) * build.spc;
@@ -207,18 +217,47 @@ class lvt_model;
     return StateW'(sequencer.state);
   endfunction
 
-  // STATUS[11:8], bit s set when slot s is in RUN under the active set
-  function bit [MaxSlots-1:0] slot_run();
-    bit [MaxSlots-1:0] run;
-    run = '0;
+  // SLOT CONTROLLERS
+  // A slot is active under the active set when its protocol is on and an
+  // enabled condition takes it with a nonempty comparator mask.
+  function bit [MaxSlots-1:0] active_slots();
+    bit [MaxSlots-1:0] active;
+    active = '0;
     for (int s = 0; s < build.num_slots; s++) begin
       if (cfg.proto[s] == PROTO_OFF) continue;
       for (int k = 0; k < build.num_conditions; k++) begin
         if (cfg.cond_enable[k] && cfg.cond_slot_mask[k][s] && cfg.cond_cmp_mask[k][s] != 0)
-          run[s] = 1;
+          active[s] = 1;
       end
     end
-    return run;
+    return active;
+  endfunction
+
+  // The first word of an epoch is the RESYNC (or IDLE) word, so no slot is in
+  // RUN for it. Active slots run from the next word of the same epoch on.
+  function void note_run(longint unsigned index, bit [MaxSlots-1:0] bits);
+    if (bits == run_bits && run_change_word.size() != 0) return;
+    run_bits = bits;
+    run_change_word.push_back(index);
+    run_change_bits.push_back(bits);
+  endfunction
+
+  // STATUS[11:8] for the last processed word, which is the word before the
+  // last pushed one. STATUS shows it from the clock in which the sequencer
+  // drives that word's result (10 clocks after the pushed word is accepted)
+  // until the next word's result replaces it. After a drain the testbench
+  // reads STATUS and compares with slot_run() directly.
+  function bit [MaxSlots-1:0] slot_run();
+    return run_bits;
+  endfunction
+
+  // STATUS[11:8] for the result of accepted word index (0 before any word
+  // is processed), for a testbench that samples STATUS at a known word
+  function bit [MaxSlots-1:0] slot_run_for(longint unsigned index);
+    for (int i = run_change_word.size() - 1; i >= 0; i--) begin
+      if (run_change_word[i] <= index) return run_change_bits[i];
+    end
+    return '0;
   endfunction
 
   function bit overrun_seen();

@@ -108,6 +108,7 @@ class lvt_model_bitrec;
       restarting = 0;
       restart_base = base;
       idle_from = base;
+      if (cfg.proto[slot] == PROTO_CAN) start_bit(base);
     end
     case (cfg.proto[slot])
       PROTO_UART, PROTO_LIN, PROTO_CAN: run_async(base, level, previous, decisions, word_markers);
@@ -135,6 +136,17 @@ class lvt_model_bitrec;
     hunting = 0;
     bit_index = 0;
     first_after_sync = 1;
+    next_start = sample << FracW;
+    next_decision = apply_floor(floor_fixed(next_start + cfg.sample_point_fixed[slot]));
+    resynced = 1;
+  endfunction
+
+  // CAN after a restart: bit 0 starts at the first sample of the restart
+  // word, with no frame-start flag and no resync window before its decision.
+  function void start_bit(longint sample);
+    hunting = 0;
+    bit_index = 0;
+    first_after_sync = 0;
     next_start = sample << FracW;
     next_decision = apply_floor(floor_fixed(next_start + cfg.sample_point_fixed[slot]));
     resynced = 1;
@@ -190,9 +202,9 @@ class lvt_model_bitrec;
         end
       end
 
-      // CAN sync: first falling edge after a restart, later after nine recessive decisions
+      // CAN hard sync after nine recessive decisions
       if (is_can) begin
-        if (falling && (hunting || recessive_run >= 9)) begin
+        if (falling && recessive_run >= 9) begin
           hard_sync(sample);
         end else if (!hunting && !resynced && falling && sample <= window_end) begin
           soft_resync(sample);
@@ -311,12 +323,13 @@ class lvt_model_bitrec;
       scl_before = (p == 0) ? previous[LineClock] : level[LineClock][p-1];
       sda_before = (p == 0) ? previous[LineData] : level[LineData][p-1];
 
-      // START and STOP drop a captured bit
-      if (scl && sda_before && !sda) begin
+      // START and STOP drop a captured bit. SCL must be high at the SDA edge
+      // and the sample before, so an SDA edge with an SCL edge is data.
+      if (scl && scl_before && sda_before && !sda) begin
         add_marker(markers, sample, MARK_START);
         capture_valid = 0;
       end
-      if (scl && !sda_before && sda) begin
+      if (scl && scl_before && !sda_before && sda) begin
         add_marker(markers, sample, MARK_STOP);
         capture_valid = 0;
       end

@@ -109,16 +109,10 @@ class lvt_model_cfg;
     failed = 1;
   endfunction
 
-  // Every id of lvt_pkg counts as defined, the reserved protocol ids and
-  // FIELD_NONE included, because a comparator on them is harmless.
+  // Ids of the specification's field table, FIELD_NONE included. Every
+  // other id refuses the commit.
   static function bit defined_field(int unsigned id);
-    field_id_e probe;
-    probe = probe.first();
-    forever begin
-      if (int'(probe) == id) return 1;
-      if (probe == probe.last()) return 0;
-      probe = probe.next();
-    end
+    return id inside {0, [1 : 5], 8, 9, [12 : 18], [20 : 28], [32 : 45], 56, [60 : 63]};
   endfunction
 
   // DECODE AND RANGE CHECKS

@@ -4,6 +4,7 @@ class lvt_model_i2c;
   lvt_model_cfg cfg;
 
   bit open;
+  bit started;  // a START was seen since the restart
   int unsigned group_bit;  // 0 to 7 byte bits, 8 acknowledge
   int unsigned byte_index;
   int unsigned data_count;
@@ -11,7 +12,7 @@ class lvt_model_i2c;
   bit [7:0] address_byte;
   bit ten_bit;
   bit second_address;  // the current byte holds A7 to A0
-  bit address_open;  // an I2C_ADDR instance has some but not all of its bits
+  bit address_open;  // an I2C_ADDR instance has started and not ended
   bit data_open;
 
   function new(int unsigned slot);
@@ -25,6 +26,7 @@ class lvt_model_i2c;
 
   function void restart();
     open = 0;
+    started = 0;
     begin_transfer();
   endfunction
 
@@ -41,8 +43,11 @@ class lvt_model_i2c;
 
   function void mark(input lvt_model_marker_t bit_marker, input int unsigned pos,
                      ref fe_marker_t markers[$]);
+    // STOP and bit-rate error markers before the first START are dropped
+    if (!started && bit_marker.kind != MARK_START) return;
     case (bit_marker.kind)
       MARK_START: begin
+        started = 1;
         markers.push_back(lvt_model_lanes::marker(1, 0, open ? I2C_RESTART : I2C_START, pos));
         open = 1;
         begin_transfer();

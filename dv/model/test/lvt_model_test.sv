@@ -1674,7 +1674,8 @@ module lvt_model_test;
 
   // I2C TRANSFERS
     // SCL on channel 0 and SDA on channel 1, both idle high. Both lines rise
-    // at sample 0 from the reset level of the filter, which is a STOP. A bit takes 40
+    // at sample 0 from the reset level of the filter, in the same sample, so
+    // that is a data change and no STOP. A bit takes 40
     // samples from i2c_time: SDA changes at +5, SCL rises at +20 and falls at
     // +40, where the bit is decided. START is SDA falling at i2c_time with SCL
     // high, a repeated START SDA falling at +30, and STOP SDA rising at +30.
@@ -1757,15 +1758,14 @@ module lvt_model_test;
       check_record(name, model, 0, 310, 0, 0, I2C_ADDR, 16);
       check_record(name, model, 1, 510, 0, 0, I2C_DATA, 16);
       model.take_field_log(0, entries);
-      check($sformatf("%s: 8 entries (got %0d)", name, entries.size()), entries.size() == 8);
-      check_entry(name, entries, 0, I2C_STOP, 0, 1, 0, 0);
-      check_entry(name, entries, 1, I2C_START, 0, 1, 100, 100);
-      check_entry(name, entries, 2, I2C_ADDR, 0, 'h50, 150, 390);
-      check_entry(name, entries, 3, I2C_RW, 0, 0, 430, 430);
-      check_entry(name, entries, 4, I2C_ACK, 0, 0, 470, 470);
-      check_entry(name, entries, 5, I2C_DATA, 0, 'h3C, 510, 790);
-      check_entry(name, entries, 6, I2C_ACK, 1, 0, 830, 830);
-      check_entry(name, entries, 7, I2C_STOP, 0, 1, 860, 860);
+      check($sformatf("%s: 7 entries (got %0d)", name, entries.size()), entries.size() == 7);
+      check_entry(name, entries, 0, I2C_START, 0, 1, 100, 100);
+      check_entry(name, entries, 1, I2C_ADDR, 0, 'h50, 150, 390);
+      check_entry(name, entries, 2, I2C_RW, 0, 0, 430, 430);
+      check_entry(name, entries, 3, I2C_ACK, 0, 0, 470, 470);
+      check_entry(name, entries, 4, I2C_DATA, 0, 'h3C, 510, 790);
+      check_entry(name, entries, 5, I2C_ACK, 1, 0, 830, 830);
+      check_entry(name, entries, 6, I2C_STOP, 0, 1, 860, 860);
     endtask
 
     // 10-bit address 0x2A5: S 0xF4 ACK 0xA5 ACK, then a repeated START, 0xF5
@@ -1802,17 +1802,16 @@ module lvt_model_test;
             model.records.size() == 1);
       check_record(name, model, 0, 790, 0, 0, I2C_ADDR, 16);
       model.take_field_log(0, entries);
-      check($sformatf("%s: 13 entries (got %0d)", name, entries.size()), entries.size() == 13);
-      check_entry(name, entries, 0, I2C_STOP, 0, 1, 0, 0);
-      check_entry(name, entries, 2, I2C_RW, 0, 0, 430, 430);
-      check_entry(name, entries, 4, I2C_ADDR, 0, 'h2A5, 150, 790);
-      check_entry(name, entries, 6, I2C_RESTART, 0, 1, 860, 860);
-      check_entry(name, entries, 7, I2C_ADDR, 0, 'h200, 910, 1150);
-      check_entry(name, entries, 8, I2C_RW, 0, 1, 1190, 1190);
-      check_entry(name, entries, 9, I2C_ACK, 0, 0, 1230, 1230);
-      check_entry(name, entries, 10, I2C_DATA, 0, 'h77, 1270, 1550);
-      check_entry(name, entries, 11, I2C_ACK, 1, 1, 1590, 1590);
-      check_entry(name, entries, 12, I2C_STOP, 0, 1, 1620, 1620);
+      check($sformatf("%s: 12 entries (got %0d)", name, entries.size()), entries.size() == 12);
+      check_entry(name, entries, 1, I2C_RW, 0, 0, 430, 430);
+      check_entry(name, entries, 3, I2C_ADDR, 0, 'h2A5, 150, 790);
+      check_entry(name, entries, 5, I2C_RESTART, 0, 1, 860, 860);
+      check_entry(name, entries, 6, I2C_ADDR, 0, 'h200, 910, 1150);
+      check_entry(name, entries, 7, I2C_RW, 0, 1, 1190, 1190);
+      check_entry(name, entries, 8, I2C_ACK, 0, 0, 1230, 1230);
+      check_entry(name, entries, 9, I2C_DATA, 0, 'h77, 1270, 1550);
+      check_entry(name, entries, 10, I2C_ACK, 1, 1, 1590, 1590);
+      check_entry(name, entries, 11, I2C_STOP, 0, 1, 1620, 1620);
     endtask
 
     // S, three bits of 0x50, a repeated START at 260, then 0xA0 ACK P with bits
@@ -1845,10 +1844,9 @@ module lvt_model_test;
             model.records.size() == 1);
       check_record(name, model, 0, 470, 0, 0, I2C_ADDR, 16);
       model.take_field_log(0, entries);
-      check($sformatf("%s: 7 entries (got %0d)", name, entries.size()), entries.size() == 7);
-      check_entry(name, entries, 0, I2C_STOP, 0, 1, 0, 0);
-      check_entry(name, entries, 2, I2C_RESTART, 0, 1, 260, 260);
-      check_entry(name, entries, 3, I2C_ADDR, 0, 'h50, 310, 550);
+      check($sformatf("%s: 6 entries (got %0d)", name, entries.size()), entries.size() == 6);
+      check_entry(name, entries, 1, I2C_RESTART, 0, 1, 260, 260);
+      check_entry(name, entries, 2, I2C_ADDR, 0, 'h50, 310, 550);
     endtask
 
     // SCL falls at 150 and again at 154, under the floor of 6. The second
@@ -1874,11 +1872,349 @@ module lvt_model_test;
       i2c_stop();
       push_words(model, 0, 70, 16);
       model.take_field_log(0, entries);
-      check($sformatf("%s: 9 entries (got %0d)", name, entries.size()), entries.size() == 9);
-      check_entry(name, entries, 2, BITRATE_ERR, 0, 1, 154, 154);
-      check_entry(name, entries, 3, I2C_STOP, 0, 1, 424, 424);
-      check_entry(name, entries, 4, I2C_START, 0, 1, 600, 600);
-      check_entry(name, entries, 5, I2C_ADDR, 0, 'h50, 650, 890);
+      check($sformatf("%s: 8 entries (got %0d)", name, entries.size()), entries.size() == 8);
+      check_entry(name, entries, 1, BITRATE_ERR, 0, 1, 154, 154);
+      check_entry(name, entries, 2, I2C_STOP, 0, 1, 424, 424);
+      check_entry(name, entries, 3, I2C_START, 0, 1, 600, 600);
+      check_entry(name, entries, 4, I2C_ADDR, 0, 'h50, 650, 890);
+    endtask
+
+    // CAN AFTER A RESTART
+    // The commit comes after pre_words idle words, so bit 0 starts at
+    // 16 pre_words and decisions fall at 16 pre_words + 12 + 16 k. The frame
+    // at 256 follows 16 recessive decisions with no lead (pre_words 0), 11
+    // with 5 and 10 with 6, and only 11 or more make it a start of frame.
+    task automatic can_first_frame(int unsigned pre_words, bit decoded);
+      string name = $sformatf("can first frame after %0d idle words", pre_words);
+      lvt_model model = new(large_build);
+      bit [7:0] data[] = '{'h11, 'h22};
+      void'(can_frame(0, 'h123, 2, data, 0));
+      can_setup();
+      regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, CAN_ID, 1, 0);
+      regs[RegCmpA] = 'h123;
+      regs[RegCmpB] = 'h7FF;
+      condition(0, 0, 'b1);
+      regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+      clear_wave('1);
+      foreach (can_bus[k]) set_level(0, CanStart + 16 * k, 16, can_bus[k]);
+      push_words(model, 0, pre_words, 16);
+      commit_ok(name, model);
+      push_words(model, pre_words, (CanStart + 16 * can_bus.size()) / 16 + 2 - pre_words, 16);
+      check($sformatf("%s: %0d records (got %0d)", name, decoded, model.records.size()),
+            model.records.size() == decoded);
+      if (decoded) check_record(name, model, 0, can_field_bit(13), 0, 0, CAN_ID, 16);
+    endtask
+
+    function automatic void collect_decisions(lvt_model model, int unsigned first,
+                                              int unsigned count,
+                                              ref lvt_model_decision_t all[$]);
+      for (int unsigned w = first; w < first + count; w++) begin
+        push_words(model, w, 1, 16);
+        foreach (model.slots[0].decisions[i]) all.push_back(model.slots[0].decisions[i]);
+      end
+    endfunction
+
+    // Restart at sample 0: decisions at 12 + 16 k from the first one on, with
+    // no frame-start flag. A falling edge at 136 after 8 recessive decisions
+    // only resyncs (phase 8, SJW 2, so the bit starts at 130 and is decided
+    // at 142). The same edge at 152 after 9 is a hard sync, decided at 164
+    // with the frame-start flag.
+    task automatic can_restart_sync(int unsigned recessive);
+      string name = $sformatf("can sync after %0d recessive decisions", recessive);
+      lvt_model model = new(large_build);
+      lvt_model_decision_t all[$];
+      longint edge_sample = 136 + 16 * (recessive - 8);
+      longint expected = (recessive >= 9) ? edge_sample + 12 : edge_sample - 6 + 12;
+      can_setup();
+      commit_ok(name, model);
+      clear_wave('1);
+      set_level(0, edge_sample, 16, 0);
+      collect_decisions(model, 0, 20, all);
+      check($sformatf("%s: first decision at 12 (got %0d)", name, all[0].sample),
+            all[0].sample == 12 && all[0].value && !all[0].sof);
+      for (int unsigned i = 1; i < recessive; i++) begin
+        check($sformatf("%s: decision %0d recessive at %0d (got %0d)", name, i, 12 + 16 * i,
+                        all[i].sample), all[i].sample == 12 + 16 * i && all[i].value);
+      end
+      check($sformatf("%s: dominant decision at %0d (got %0d)", name, expected,
+                      all[recessive].sample),
+            all[recessive].sample == expected && !all[recessive].value);
+      check($sformatf("%s: frame-start flag %0d", name, recessive >= 9),
+            all[recessive].sof == (recessive >= 9));
+    endtask
+
+    // A stuff error on a recessive bit (0x3E0 sends five recessive identifier
+    // bits, and the stuff bit at bus bit 7 is sent recessive too). The count
+    // starts with the decision after the error, so gap recessive bits and then
+    // frame 0x456 need a gap of 11.
+    task automatic can_count_after_error(int unsigned gap, bit decoded);
+      string name = $sformatf("can count after a stuff error, gap %0d", gap);
+      lvt_model model = new(large_build);
+      lvt_model_field_t entries[$];
+      bit [7:0] none[];
+      bit [7:0] data[] = '{'h33};
+      bit joined[$];
+      int unsigned offset;
+      void'(can_frame(0, 'h3E0, 0, none, 0));
+      check($sformatf("%s: stuff bit at bus bit 7", name),
+            can_index[6] == 6 && can_index[7] == 8 && can_bus[7] == 0);
+      for (int unsigned k = 0; k < 7; k++) joined.push_back(can_bus[k]);
+      repeat (gap + 1) joined.push_back(1);
+      offset = joined.size();
+      void'(can_frame(0, 'h456, 1, data, 0));
+      foreach (can_bus[k]) joined.push_back(can_bus[k]);
+      can_bus = joined;
+      can_setup();
+      regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, CAN_ID, 1, 0);
+      regs[RegCmpA] = 'h456;
+      regs[RegCmpB] = 'h7FF;
+      condition(0, 0, 'b1);
+      regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+      commit_ok(name, model);
+      model.log_fields(1);
+      can_wave();
+      push_words(model, 0, (CanStart + 16 * can_bus.size()) / 16 + 2, 16);
+      model.take_field_log(0, entries);
+      check_entry(name, entries, 1, CAN_STUFF_ERR, 0, 1, can_decision(7), can_decision(7));
+      check($sformatf("%s: %0d records (got %0d)", name, decoded, model.records.size()),
+            model.records.size() == decoded);
+      if (decoded) check_record(name, model, 0, can_decision(offset + can_index[13]), 0, 0, CAN_ID,
+                                16);
+    endtask
+
+    // Frame 0x123 with a dominant seventh EOF bit (an overload, value 0x7E)
+    // ends cleanly, so 9 recessive bits after it are enough for the start of
+    // frame of 0x456 and 8 are not.
+    task automatic can_dominant_last_eof(int unsigned gap, bit decoded);
+      string name = $sformatf("can dominant seventh eof, gap %0d", gap);
+      lvt_model model = new(large_build);
+      lvt_model_field_t entries[$];
+      bit [7:0] first_data[] = '{'h11, 'h22};
+      bit [7:0] second_data[] = '{'h33};
+      bit joined[$];
+      int unsigned offset;
+      longint last_eof;
+      void'(can_frame(0, 'h123, 2, first_data, 0));
+      for (int unsigned k = 0; k < can_tail(9); k++) joined.push_back(can_bus[k]);
+      joined.push_back(0);
+      last_eof = can_decision(can_tail(9));
+      repeat (gap) joined.push_back(1);
+      offset = joined.size();
+      void'(can_frame(0, 'h456, 1, second_data, 0));
+      foreach (can_bus[k]) joined.push_back(can_bus[k]);
+      can_bus = joined;
+      can_setup();
+      regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, CAN_ID, 1, 0);
+      regs[RegCmpA] = 'h456;
+      regs[RegCmpB] = 'h7FF;
+      condition(0, 0, 'b1);
+      regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+      commit_ok(name, model);
+      model.log_fields(1);
+      can_wave();
+      push_words(model, 0, (CanStart + 16 * can_bus.size()) / 16 + 2, 16);
+      model.take_field_log(0, entries);
+      check_entry(name, entries, 9, CAN_EOF, 0, 'h7E, last_eof - 16 * 6, last_eof);
+      check($sformatf("%s: %0d records (got %0d)", name, decoded, model.records.size()),
+            model.records.size() == decoded);
+      if (decoded) check_record(name, model, 0, can_decision(offset + can_index[13]), 0, 0, CAN_ID,
+                                16);
+    endtask
+
+    // I2C CONDITIONS AND MARKERS
+    // Address 0xA0 from a START at 100. Bit 1 drops SDA and bit 2 raises it in
+    // the sample where SCL rises (170 and 210), which is data and no START or
+    // STOP, so the address is 0x50 as usual. In the second transfer (START at
+    // 600) SDA falls at 631, one sample after SCL rises, which is a repeated
+    // START. Its captured bit is dropped, so the SCL fall at 650 gives
+    // nothing, and 0xA0 follows with bits at 690 + 40 k and a STOP at 1040.
+    task automatic i2c_same_sample();
+      string name = "i2c sda edge with scl edge";
+      lvt_model model = new(large_build);
+      lvt_model_field_t entries[$];
+      i2c_setup();
+      commit_ok(name, model);
+      model.log_fields(1);
+      clear_wave('1);
+      i2c_start(100);
+      i2c_bit(1);
+      line_from(0, i2c_time + 20, 1);
+      line_from(1, i2c_time + 20, 0);
+      line_from(0, i2c_time + 40, 0);
+      i2c_time += 40;
+      line_from(0, i2c_time + 20, 1);
+      line_from(1, i2c_time + 20, 1);
+      line_from(0, i2c_time + 40, 0);
+      i2c_time += 40;
+      for (int j = 0; j < 5; j++) i2c_bit(0);
+      i2c_bit(0);
+      i2c_stop();
+      i2c_start(600);
+      line_from(1, i2c_time + 5, 1);
+      line_from(0, i2c_time + 20, 1);
+      line_from(1, i2c_time + 21, 0);
+      line_from(0, i2c_time + 40, 0);
+      i2c_time += 40;
+      i2c_byte('hA0, 0);
+      i2c_stop();
+      push_words(model, 0, 70, 16);
+      model.take_field_log(0, entries);
+      check($sformatf("%s: 11 entries (got %0d)", name, entries.size()), entries.size() == 11);
+      check_entry(name, entries, 0, I2C_START, 0, 1, 100, 100);
+      check_entry(name, entries, 1, I2C_ADDR, 0, 'h50, 150, 390);
+      check_entry(name, entries, 2, I2C_RW, 0, 0, 430, 430);
+      check_entry(name, entries, 3, I2C_ACK, 0, 0, 470, 470);
+      check_entry(name, entries, 4, I2C_STOP, 0, 1, 500, 500);
+      check_entry(name, entries, 5, I2C_START, 0, 1, 600, 600);
+      check_entry(name, entries, 6, I2C_RESTART, 0, 1, 631, 631);
+      check_entry(name, entries, 7, I2C_ADDR, 0, 'h50, 690, 930);
+      check_entry(name, entries, 10, I2C_STOP, 0, 1, 1040, 1040);
+    endtask
+
+    // After the restart the bus is mid-transfer. SCL falls at 20 (a captured
+    // bit), SCL pulses again under the floor (a bit-rate error at 24), and a
+    // STOP at 50 follows. All of them come before any START and are ignored,
+    // and the START at 100 is I2C_START.
+    task automatic i2c_before_start();
+      string name = "i2c markers before the first start";
+      lvt_model model = new(large_build);
+      lvt_model_field_t entries[$];
+      i2c_setup();
+      commit_ok(name, model);
+      model.log_fields(1);
+      clear_wave('1);
+      line_from(0, 20, 0);
+      line_from(0, 22, 1);
+      line_from(0, 24, 0);
+      line_from(1, 30, 0);
+      line_from(0, 40, 1);
+      line_from(1, 50, 1);
+      i2c_start(100);
+      i2c_byte('hA0, 0);
+      i2c_stop();
+      push_words(model, 0, 40, 16);
+      model.take_field_log(0, entries);
+      check($sformatf("%s: 5 entries (got %0d)", name, entries.size()), entries.size() == 5);
+      check_entry(name, entries, 0, I2C_START, 0, 1, 100, 100);
+      check_entry(name, entries, 1, I2C_ADDR, 0, 'h50, 150, 390);
+      check_entry(name, entries, 4, I2C_STOP, 0, 1, 500, 500);
+    endtask
+
+    // Condition: ACK 0 received (comparator 0, a level) AND I2C_STOP (comparator
+    // 1). The STOP fires it unless it aborts, because an abort clears the ACK
+    // level first. Transfers from 100, each ending in a STOP:
+    // - 0: 7-bit 0x50 write, ACK, STOP at 500. No abort.
+    // - 1: 10-bit write prefix 0xF4, ACK, STOP at 500. The address has not
+    //   reached A0, so the STOP aborts.
+    // - 2: 10-bit read prefix 0xF5, ACK, STOP at 500. The read bit of 1 ends
+    //   the address. No abort.
+    // - 3: 0xA0, ACK, three data bits, STOP at 620. The data byte aborts.
+    task automatic i2c_stop_abort(int unsigned shape, bit fires);
+      string name = $sformatf("i2c stop abort, transfer %0d", shape);
+      lvt_model model = new(large_build);
+      bit [7:0] first_byte[4] = '{'hA0, 'hF4, 'hF5, 'hA0};
+      longint stop_sample;
+      i2c_setup();
+      regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, I2C_ACK, 0, 0);
+      regs[RegCmpB] = 1;
+      regs[RegCmpCtrl+'h10] = cmp_ctrl(CMP_MASK_EQ, I2C_STOP, 1, 0);
+      regs[RegCmpB+'h10] = 0;
+      regs[RegCondCtrl] = 32'h11;
+      regs[RegCondSlots] = 32'h13;
+      regs[RegBranch] = branch(BR_COND, 0, ACT_TRIGGER, 0);
+      commit_ok(name, model);
+      clear_wave('1);
+      i2c_start(100);
+      i2c_byte(first_byte[shape], 0);
+      if (shape == 3) begin
+        i2c_bit(1);
+        i2c_bit(0);
+        i2c_bit(1);
+      end
+      stop_sample = i2c_time + 30;
+      i2c_stop();
+      push_words(model, 0, 50, 16);
+      check($sformatf("%s: %0d records (got %0d)", name, fires, model.records.size()),
+            model.records.size() == fires);
+      if (fires) check_record(name, model, 0, stop_sample, 0, 0, I2C_STOP, 16);
+    endtask
+
+    // START at 100, a bit at 150, then SCL rises at 152 and falls at 154,
+    // under the floor, which gives BITRATE_ERR and closes the transfer. The
+    // START at 184 that follows without a STOP is therefore I2C_START, and
+    // 0xA0 is decoded from 234.
+    task automatic i2c_start_after_rate_error();
+      string name = "i2c start after a bit-rate error";
+      lvt_model model = new(large_build);
+      lvt_model_field_t entries[$];
+      i2c_setup();
+      commit_ok(name, model);
+      model.log_fields(1);
+      clear_wave('1);
+      i2c_start(100);
+      i2c_bit(1);
+      line_from(0, 152, 1);
+      line_from(0, 154, 0);
+      i2c_time = 154;
+      i2c_restart();
+      i2c_byte('hA0, 0);
+      i2c_stop();
+      push_words(model, 0, 45, 16);
+      model.take_field_log(0, entries);
+      check($sformatf("%s: 7 entries (got %0d)", name, entries.size()), entries.size() == 7);
+      check_entry(name, entries, 0, I2C_START, 0, 1, 100, 100);
+      check_entry(name, entries, 1, BITRATE_ERR, 0, 1, 154, 154);
+      check_entry(name, entries, 2, I2C_START, 0, 1, 184, 184);
+      check_entry(name, entries, 3, I2C_ADDR, 0, 'h50, 234, 474);
+      check_entry(name, entries, 6, I2C_STOP, 0, 1, 584, 584);
+    endtask
+
+    // SLOT RUN BITS
+    // Slot 0 UART with a comparator in condition 0, slot 1 SPI named in the
+    // slot mask of condition 0 but with no comparator of its own, so only
+    // slot 0 is active. The commit lands after word 2 is pushed, so word 2 is
+    // of the old epoch, word 3 is the RESYNC word and word 4 the first in RUN.
+    // A refused commit changes nothing. A second commit with the same set
+    // restarts slot 0 (RESYNC at word 8), and a third one that moves the
+    // comparator to slot 1 runs slot 1 alone from word 12.
+    task automatic slot_run_bits();
+      string name = "slot run bits";
+      lvt_model model = new(large_build);
+      bit [11:0] err_addr;
+      bit [3:0] seen[int unsigned];
+      bit [3:0] expected[int unsigned];
+      uart_setup();
+      regs[RegSlotProto+'h40] = PROTO_SPI;
+      regs[RegCmpCtrl] = cmp_ctrl(CMP_MASK_EQ, UART_DATA, 1, 0);
+      regs[RegCondCtrl] = 32'h31;
+      regs[RegCondSlots] = 32'h1;
+      clear_wave('1);
+      push_words(model, 0, 3, 16);
+      check($sformatf("%s: idle after reset", name), model.slot_run() == 0);
+      commit_ok(name, model);
+      for (int unsigned w = 3; w < 16; w++) begin
+        if (w == 6) begin
+          regs[RegSlotPeriod] = 4;
+          check($sformatf("%s: refused commit", name), !model.commit(regs, err_addr));
+          regs[RegSlotPeriod] = UartPeriod;
+        end
+        if (w == 8) commit_ok(name, model);
+        if (w == 12) begin
+          regs[RegCmpCtrl+'h40] = regs[RegCmpCtrl];
+          regs[RegCmpCtrl] = 0;
+          regs[RegCondSlots] = 32'h100;
+          commit_ok(name, model);
+        end
+        push_words(model, w, 1, 16);
+        seen[w-1] = model.slot_run();
+      end
+      expected = '{2: 0, 3: 0, 4: 1, 5: 1, 6: 1, 7: 1, 8: 0, 9: 1, 10: 1, 11: 1, 12: 0, 13: 2, 14: 2};
+      foreach (expected[w]) begin
+        check($sformatf("%s: word %0d run 0x%0h (got 0x%0h)", name, w, expected[w], seen[w]),
+              seen[w] == expected[w]);
+        check($sformatf("%s: word %0d run 0x%0h by index (got 0x%0h)", name, w, expected[w],
+                        model.slot_run_for(w)), model.slot_run_for(w) == expected[w]);
+      end
     endtask
 
     task automatic run();
@@ -1956,6 +2292,23 @@ module lvt_model_test;
       i2c_ten_bit();
       i2c_restart_in_address();
       i2c_bit_rate();
+      can_first_frame(0, 1);
+      can_first_frame(5, 1);
+      can_first_frame(6, 0);
+      can_restart_sync(8);
+      can_restart_sync(9);
+      can_count_after_error(10, 0);
+      can_count_after_error(11, 1);
+      can_dominant_last_eof(9, 1);
+      can_dominant_last_eof(8, 0);
+      i2c_same_sample();
+      i2c_before_start();
+      i2c_stop_abort(0, 1);
+      i2c_stop_abort(1, 0);
+      i2c_stop_abort(2, 1);
+      i2c_stop_abort(3, 0);
+      i2c_start_after_rate_error();
+      slot_run_bits();
       uart_random(300);
       spi_random(300);
       $display("%0d passed, %0d failed", passed, failed);
