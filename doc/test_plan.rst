@@ -32,12 +32,29 @@ are:
   last identifier bit, a stuff error in a data byte, CRC, form and ACK
   errors, and back-to-back frames that test the 9 and 11 recessive bits
   before a start of frame.
+- CAN after a restart: decisions start at the first sample of the restart
+  word, so a frame after 11 idle decisions is the first frame and one after
+  10 is not. A falling edge after 8 recessive decisions only resyncs, and
+  after 9 it is a hard sync with the frame-start flag. The count after a
+  recessive stuff error starts with the next decision (10 idle bits are too
+  few, 11 are enough), and a dominant seventh EOF bit is a clean end (9 idle
+  bits are enough, 8 are not).
 - LIN frames with classic and enhanced checksums, each LIN error (sync,
   parity, checksum, stop bit), and breaks of 13 bits, one sample less, and
   one that began before the commit.
 - I2C 7-bit and 10-bit addresses, a 10-bit read after a repeated START, a
   repeated START inside an address, a STOP after an acknowledged byte, and a
   bit-rate error that closes the transfer.
+- I2C conditions: an SDA edge in the sample of an SCL rising edge is data,
+  and one a sample later is a START. A STOP, a bit-rate error and a decision
+  before the first START after a restart are ignored. A STOP aborts only a
+  started, unfinished address or data byte (a 10-bit write address before A0
+  and a cut data byte abort, a 7-bit address and a 10-bit read address do
+  not). A START right after a bit-rate error is ``I2C_START``.
+- Slot run bits word by word across a commit: the old epoch's words keep the
+  last state, the first word of the new epoch is not in RUN, a refused commit
+  changes nothing, and a slot named in a condition without comparators stays
+  idle.
 - Comparator formats: a standard identifier reports at the IDE lane, an
   extended one at its last bit, and each format yields nothing on a frame of
   the other. A 7-bit address decides no earlier than its fifth bit.
@@ -72,9 +89,9 @@ The generator keeps a few streams inside what sigrok decodes. CAN rate
 mismatch stays within the oscillator tolerance of the drawn SJW and sample
 point (at most 1%), remote frames carry DLC 0, and enhanced LIN checksums
 avoid identifiers 62 and 63, which sigrok checks as enhanced. Each CAN case
-starts with a frame that only opens the bus, because after a commit the
-decoder needs 11 recessive decisions before a start of frame and bit
-recovery only starts at the first falling edge.
+starts with 11 to 12 idle bit periods, which are the 11 recessive decisions
+that the decoder needs before its first start of frame, so the first frame
+is compared too.
 
 Top level
 ---------

@@ -666,12 +666,13 @@ module lvt_xcheck;
       $sformatf(" mismatch_ppm %0d", mismatch_ppm)
     };
 
+    // Bit recovery decides from the first sample after the commit, and the
+    // decoder needs 11 recessive decisions before the first start of frame.
     test.stream.set(LineData, 1);
-    test.stream.run_to(LeadWords * test.build.spc + $urandom_range(period_fixed / FracScale, 1));
+    test.stream.run_to(LeadWords * test.build.spc + 11 * period_fixed / FracScale +
+                       $urandom_range(period_fixed / FracScale, 1));
 
-    // Frame 0 only opens the bus: the decoder needs 11 recessive bits before
-    // a start of frame, and bit recovery starts at the first falling edge.
-    for (int i = -1; i < int'(frames); i++) begin
+    for (int i = 0; i < int'(frames); i++) begin
       bit extended = $urandom_range(99, 0) < ExtendedPercent;
       bit remote = $urandom_range(99, 0) < RemotePercent;
       bit [28:0] id = $urandom();
@@ -681,7 +682,7 @@ module lvt_xcheck;
       bit ack = 0;
       int unsigned idle_bits = $urandom_range(5, 0);
       longint start = test.stream.now();
-      string flags = (i < 0) ? "lead" : "-";
+      string flags = "-";
 
       // Identifier bits 10 to 4 all recessive are not allowed. sigrok reads
       // data bytes after a remote frame's DLC, so remote frames send DLC 0.
@@ -690,10 +691,10 @@ module lvt_xcheck;
       if (!extended && id[10:4] == 7'h7F) id[10] = 0;
       data = new[remote ? 0 : dlc];
       foreach (data[k]) data[k] = $urandom();
-      if (i >= 0 && $urandom_range(99, 0) < CrcErrorPercent) begin
+      if ($urandom_range(99, 0) < CrcErrorPercent) begin
         crc_flip = $urandom_range(32767, 1);
         flags = "crc_err";
-      end else if (i >= 0 && $urandom_range(99, 0) < NackPercent) begin
+      end else if ($urandom_range(99, 0) < NackPercent) begin
         ack = 1;
         flags = "ack_err";
       end
@@ -701,7 +702,7 @@ module lvt_xcheck;
       frame.build(extended, id, remote, dlc, data, crc_flip, ack);
 
       // a stuff bit after the DLC sent with the wrong value
-      if (i >= 0 && flags == "-" && $urandom_range(99, 0) < StuffErrorPercent) begin
+      if (flags == "-" && $urandom_range(99, 0) < StuffErrorPercent) begin
         for (int k = frame.last_dlc_bus + 6; k <= frame.last_crc_bus; k++) begin
           if (frame.bus[k] != frame.bus[k-1] && frame.bus[k-1] == frame.bus[k-5] &&
               frame.bus[k-1] == frame.bus[k-2] && frame.bus[k-1] == frame.bus[k-3] &&
@@ -729,7 +730,7 @@ module lvt_xcheck;
       end
       test.stream.set(LineData, 1);
       test.stream.run_to(start + longint'($floor(actual * (frame.bus.size() + 3 + idle_bits))));
-      test.add_frame(i + 1, start, test.stream.now(), actual, flags, frame.tokens);
+      test.add_frame(i, start, test.stream.now(), actual, flags, frame.tokens);
     end
 
     test.write_vcd();

@@ -472,8 +472,6 @@ def run_case(directory, name):
 
     failures = []
     for frame in case.frames:
-        if "lead" in frame.flags:
-            continue
         problems = compare_tokens(case, frame) if token_case else compare_frame(case, frame)
         if problems:
             failures.append(f"FAIL {name} frame {frame.index} ({frame.first}..{frame.end}): "
@@ -529,9 +527,8 @@ def main():
                 print(f"FAIL {name}: {error}")
                 failed += frames
                 continue
-            logged = [frame for frame in case.frames if "lead" not in frame.flags]
-            if len(logged) != frames:
-                print(f"FAIL {name}: {len(logged)} frames logged, {frames} expected")
+            if len(case.frames) != frames:
+                print(f"FAIL {name}: {len(case.frames)} frames logged, {frames} expected")
                 failed += frames
                 continue
             for line in failures:
