@@ -71,6 +71,10 @@ class lvt_model_bitrec;
     return value >>> FracW;
   endfunction
 
+  static function longint ceil_fixed(longint value);
+    return (value + (longint'(1) << FracW) - 1) >>> FracW;
+  endfunction
+
   function longint apply_floor(longint sample);
     if (has_last && sample < last_decision + DecisionFloor) return last_decision + DecisionFloor;
     return sample;
@@ -227,7 +231,7 @@ class lvt_model_bitrec;
         start_ok = falling && sample > hunt_after;
         if (start_ok && idle_wait && !is_lin) begin
           start_ok = idle_from >= 0 &&
-              sample - idle_from >= floor_fixed(frame_bits * cfg.period_fixed[slot]);
+              sample - idle_from >= ceil_fixed(frame_bits * cfg.period_fixed[slot]);
         end
         if (!now) idle_from = -1;
         if (start_ok) hard_sync(sample);
