@@ -871,8 +871,7 @@ Limits
 - A qualifier reports one event per word.
 - A slot reports 2 markers per word.
 - The sequencer takes 4 branches per word (see Steps per word).
-- I2C, LIN and CAN bit recovery and the self-test are not built yet, so a slot
-  set to I2C, LIN or CAN decodes nothing.
+- The self-test is not built yet.
 
 Unit interfaces
 ---------------

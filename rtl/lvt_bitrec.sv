@@ -13,6 +13,7 @@ module lvt_bitrec
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  logic                                    enable_i,
+    input  logic                                    restart_i,
     /* verilator lint_off UNUSEDSIGNAL */  // line channels and protocol options of later stages
     input  slot_cfg_t                               cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,37 +26,49 @@ module lvt_bitrec
 );
 
   // MODES
-  logic async_mode, uart_mode, lin_mode, can_mode, spi_mode;
-
-  assign uart_mode  = (cfg_i.proto == PROTO_UART);
-  assign lin_mode   = (cfg_i.proto == PROTO_LIN);
-  assign can_mode   = (cfg_i.proto == PROTO_CAN);
-  assign spi_mode   = (cfg_i.proto == PROTO_SPI);
-  assign async_mode = uart_mode || lin_mode || can_mode;
-
-  // LIN frames are 8N1 whatever the UART fields say
+  // The mode decode is registered to keep cfg_i out of the bit-timing loop.
+  // The configuration only changes at a commit, and the first word of the new
+  // epoch reaches this unit clocks later, so no word sees the old decode.
+  logic async_mode_q, uart_mode_q, lin_mode_q, can_mode_q, spi_mode_q, i2c_mode_q;
   logic [3:0] frame_bits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) frame_bits_q <= '0;
-    else if (lin_mode) frame_bits_q <= 4'd10;
-    else
-      frame_bits_q <= 4'd2 + 4'(cfg_i.uart_data_bits) + 4'(cfg_i.uart_parity != PARITY_NONE)
-          + 4'(cfg_i.uart_stop2);
+    if (!rst_ni) begin
+      uart_mode_q <= 1'b0;
+      lin_mode_q <= 1'b0;
+      can_mode_q <= 1'b0;
+      spi_mode_q <= 1'b0;
+      i2c_mode_q <= 1'b0;
+      async_mode_q <= 1'b0;
+      frame_bits_q <= '0;
+    end else begin
+      uart_mode_q <= (cfg_i.proto == PROTO_UART);
+      lin_mode_q <= (cfg_i.proto == PROTO_LIN);
+      can_mode_q <= (cfg_i.proto == PROTO_CAN);
+      spi_mode_q <= (cfg_i.proto == PROTO_SPI);
+      i2c_mode_q <= (cfg_i.proto == PROTO_I2C);
+      async_mode_q <= (cfg_i.proto inside {PROTO_UART, PROTO_LIN, PROTO_CAN});
+      // LIN frames are 8N1 whatever the UART fields say
+      if (cfg_i.proto == PROTO_LIN) frame_bits_q <= 4'd10;
+      else
+        frame_bits_q <= 4'd2 + 4'(cfg_i.uart_data_bits) + 4'(cfg_i.uart_parity != PARITY_NONE)
+            + 4'(cfg_i.uart_stop2);
+    end
   end
 
   // STAGE 5: WORD, RESTART AND EDGE CANDIDATES
   word_tag_t tag_q;
   logic enable_q, restart_q, restart;
-  logic [EpochW-1:0] epoch_q;
-  logic [SPC-1:0] data_level_q, hunt_edge_q, sync_edge_q;
+  logic [SPC-1:0] data_level_q, data_edge_q, hunt_edge_q, sync_edge_q;
+  logic [SPC-1:0] clock_level_q, clock_edge_q;
+  logic clock_last_q, data_last_q;
   logic [SPC-1:0] take_q, assert_q, release_q;
   logic [SPC-1:0] select_active, clock_active, data_fall, hunt_ok;
   logic rising_clock, break_valid;
   logic [PosW-1:0] break_pos;
   marker_t break_marker_q;
 
-  assign restart = enable_i && (tag_i.epoch != epoch_q);
+  assign restart = restart_i;
 
   always_comb begin
     rising_clock = (cfg_i.spi_cpol == cfg_i.spi_cpha);
@@ -71,10 +84,10 @@ module lvt_bitrec
   ) u_line (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .enable_i(enable_i && async_mode),
+      .enable_i(enable_i && async_mode_q),
       .valid_i(tag_i.valid),
       .restart_i(restart),
-      .idle_wait_i(uart_mode),
+      .idle_wait_i(uart_mode_q),
       .level_i(level_i[LineData]),
       .edge_i(edge_i[LineData]),
       .period_i(cfg_i.period),
@@ -89,12 +102,10 @@ module lvt_bitrec
       tag_q <= '0;
       enable_q <= 1'b0;
       restart_q <= 1'b0;
-      epoch_q <= '0;
     end else begin
       tag_q <= tag_i;
       enable_q <= enable_i;
       restart_q <= restart;
-      if (enable_i) epoch_q <= tag_i.epoch;
     end
   end
 
@@ -102,6 +113,9 @@ module lvt_bitrec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_level_q <= '0;
+      data_edge_q <= '0;
+      clock_level_q <= '0;
+      clock_edge_q <= '0;
       hunt_edge_q <= '0;
       sync_edge_q <= '0;
       take_q <= '0;
@@ -110,19 +124,33 @@ module lvt_bitrec
       break_marker_q <= '0;
     end else if (enable_i) begin
       data_level_q <= level_i[LineData];
+      data_edge_q <= edge_i[LineData];
+      clock_level_q <= level_i[LineClock];
+      clock_edge_q <= edge_i[LineClock];
       hunt_edge_q <= data_fall & hunt_ok;
-      sync_edge_q <= can_mode ? data_fall : edge_i[LineData];
+      sync_edge_q <= can_mode_q ? data_fall : edge_i[LineData];
       take_q <= clock_active & select_active;
       assert_q <= edge_i[LineSelect] & select_active;
       release_q <= edge_i[LineSelect] & ~select_active;
-      break_marker_q <= '{valid: lin_mode && tag_i.valid && break_valid, kind: MARK_BREAK_END,
+      break_marker_q <= '{valid: lin_mode_q && tag_i.valid && break_valid, kind: MARK_BREAK_END,
                           pos: break_pos};
     end
   end
 
+  // I2C line history
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clock_last_q <= 1'b0;
+      data_last_q  <= 1'b0;
+    end else if (enable_q && tag_q.valid) begin
+      clock_last_q <= clock_level_q[SPC-1];
+      data_last_q  <= data_level_q[SPC-1];
+    end
+  end
+
   // DECISIONS AND MARKERS OF EACH MODE
-  decision_t [DECISION_LANES-1:0] nco_decision, spi_decision;
-  marker_t [NumMarkers-1:0] spi_marker, async_marker;
+  decision_t [DECISION_LANES-1:0] nco_decision, spi_decision, i2c_decision;
+  marker_t [NumMarkers-1:0] spi_marker, i2c_marker, async_marker;
 
   lvt_bitrec_nco #(
       .SPC(SPC),
@@ -130,10 +158,10 @@ module lvt_bitrec
   ) u_nco (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .enable_i(enable_q && async_mode),
+      .enable_i(enable_q && async_mode_q),
       .valid_i(tag_q.valid),
       .restart_i(restart_q),
-      .can_i(can_mode),
+      .can_i(can_mode_q),
       .level_i(data_level_q),
       .hunt_edge_i(hunt_edge_q),
       .sync_edge_i(sync_edge_q),
@@ -150,7 +178,7 @@ module lvt_bitrec
   ) u_spi (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .enable_i(enable_q && spi_mode),
+      .enable_i(enable_q && spi_mode_q),
       .valid_i(tag_q.valid),
       .restart_i(restart_q),
       .take_i(take_q),
@@ -159,6 +187,25 @@ module lvt_bitrec
       .release_i(release_q),
       .decision_o(spi_decision),
       .marker_o(spi_marker)
+  );
+
+  lvt_bitrec_i2c #(
+      .SPC(SPC),
+      .DECISION_LANES(DECISION_LANES)
+  ) u_i2c (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(enable_q && i2c_mode_q),
+      .valid_i(tag_q.valid),
+      .restart_i(restart_q),
+      .scl_level_i(clock_level_q),
+      .scl_edge_i(clock_edge_q),
+      .sda_level_i(data_level_q),
+      .sda_edge_i(data_edge_q),
+      .scl_last_i(clock_last_q),
+      .sda_last_i(data_last_q),
+      .decision_o(i2c_decision),
+      .marker_o(i2c_marker)
   );
 
   always_comb begin
@@ -176,21 +223,19 @@ module lvt_bitrec
       tag_o <= tag_q;
       decision_o <= '0;
       marker_o <= '0;
-      if (enable_q) begin
-        unique case (cfg_i.proto)
-          PROTO_UART, PROTO_LIN, PROTO_CAN: begin
-            decision_o <= nco_decision;
-            marker_o   <= async_marker;
-          end
-          PROTO_SPI: begin
-            decision_o <= spi_decision;
-            marker_o   <= spi_marker;
-          end
-          default: ;
-        endcase
+      if (enable_q && async_mode_q) begin
+        decision_o <= nco_decision;
+        marker_o   <= async_marker;
+      end else if (enable_q && spi_mode_q) begin
+        decision_o <= spi_decision;
+        marker_o   <= spi_marker;
+      end else if (enable_q && i2c_mode_q) begin
+        decision_o <= i2c_decision;
+        marker_o   <= i2c_marker;
       end
     end
   end
+
   // ASSERTIONS
   // The spacing check counts samples since the last decision across words and
   // starts afresh at a restart, because a restart also clears the floor.

@@ -465,7 +465,7 @@ module lvt_bitrec_nco
   mask_t after, allowed, tail_hunt, tail_sync, decided_set, decided_onehot;
   ext_t hunt_set, sync_set, search_set, edge_onehot;
   ext_t held_anchor, early_anchor, late_anchor, point_anchor;
-  int_t point_value;
+  int_t point_value, held_value, early_value, late_value;
   logic clamp_early, clamp_late;
   point_t pending, edge_point;
   search_t search, edge_search, next_search;
@@ -540,7 +540,12 @@ module lvt_bitrec_nco
       // candidates without waiting for the priority pick.
       // The first step counts positions from the last word, the later ones
       // from this word.
-      if (step == 0) begin
+      // A CAN restart starts a bit at the first sample of the restart word,
+      // with no frame-start flag, so the decoder can count an idle bus.
+      if (step == 0 && restart_i && can_i) begin
+        hunt_set = {{(SPC - 1) {1'b0}}, 1'b1, {SPC{1'b0}}};
+        sync_set = {sync_edge_i, tail_sync};
+      end else if (step == 0) begin
         hunt_set = {hunt_edge_i, tail_hunt};
         sync_set = {sync_edge_i, tail_sync};
       end else begin
@@ -611,16 +616,29 @@ module lvt_bitrec_nco
 
       // One window of the next bit serves the held and both clamped points.
       // The edge classes pick its anchor before the first edge is known.
+      // Later steps take the point values from their anchors instead of adding
+      // onto the previous step, which keeps one adder per step on the path.
+      // The anchor only differs from the value when the point lies outside
+      // this word, and then the step makes no decision and the window is unused.
+      if (step == 0) begin
+        held_value  = pending.value;
+        early_value = search.early.value;
+        late_value  = search.late.value;
+      end else begin
+        held_value  = int_t'(encode_edge(held_anchor));
+        early_value = int_t'(encode_edge(early_anchor));
+        late_value  = int_t'(encode_edge(late_anchor));
+      end
       clamp_early = (mode == MODE_SEARCH) && found && is_early;
       clamp_late = (mode == MODE_SEARCH) && found && is_late;
       if (clamp_early) begin
-        point_value  = search.early.value;
+        point_value  = early_value;
         point_anchor = early_anchor;
       end else if (clamp_late) begin
-        point_value  = search.late.value;
+        point_value  = late_value;
         point_anchor = late_anchor;
       end else begin
-        point_value  = pending.value;
+        point_value  = held_value;
         point_anchor = held_anchor;
       end
       next_search = search_from(point_value, point_anchor, carry, low, high);
@@ -628,7 +646,7 @@ module lvt_bitrec_nco
       if (found) begin
         edge_pos = encode_edge(edge_onehot);
         if (mode == MODE_HUNT || hard_sync) begin
-          start = 1'b1;
+          start = !(step == 0 && restart_i && can_i);
           left  = frame_bits_i;
         end
         if (clamp_early) begin

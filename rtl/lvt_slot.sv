@@ -35,6 +35,7 @@ module lvt_slot
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .enable_i  (enable_i),
+      .restart_i (restart_i),
       .cfg_i     (cfg_i),
       .tag_i     (tag_i),
       .level_i   (level_i),

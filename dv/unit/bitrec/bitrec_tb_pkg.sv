@@ -331,11 +331,18 @@ package bitrec_tb_pkg;
       low_valid = 1'b0;
     endfunction
 
-    // The idle wait counts from the first sample of the restart word
+    // The idle wait counts from the first sample of the restart word. CAN
+    // starts a bit at that sample, without a frame-start flag.
     function void restart_from(longint sample);
       restart();
       idle_from  = sample;
       idle_fresh = 1'b0;
+      if (cfg != null && cfg.proto == PROTO_CAN) begin
+        hunting = 1'b0;
+        searching = 1'b0;
+        bit_start = sample << 8;
+        decision_at = floor_div(bit_start + cfg.point_fixed());
+      end
     endfunction
 
     // UART idle wait and LIN break end, from the line alone

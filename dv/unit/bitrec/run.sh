@@ -2,11 +2,20 @@
 set -u
 cd "$(dirname "$0")/../../.."
 root=$(pwd)
-tests=${TESTS:-"uart_random:1 uart_random:2 uart_random:3 spi_random:1 spi_random:2 spi_fast:1 spi_fast:2 boundary:1 boundary:2 period8:1 sjw_clamp:1 sjw_clamp:2 reset_idle:1 period_max:1 can_frames:1 can_error:1 can_boundary:1 lin:1 uart_restart:1"}
-long=${LONG:-0}  # 1 for the full lengths
+long=${LONG:-0}  # 1 for the full list and lengths
+# The default list keeps the corner cases of the specification
+short="uart_random:1 spi_random:1 boundary:1 period8:1 period_max:1 can_frames:1 can_error:1
+  can_boundary:1 lin:1 uart_restart:1"
+extra="uart_random:2 uart_random:3 spi_random:2 spi_fast:1 spi_fast:2 boundary:2 sjw_clamp:1
+  sjw_clamp:2 reset_idle:1"
 plusargs=""
-[ "$long" = 1 ] && plusargs="+long"
-builds="large:16:3 small:8:2"
+if [ "$long" = 1 ]; then
+  plusargs="+long"
+  short="$short $extra"
+fi
+tests=${TESTS:-$short}
+builds=${BUILDS:-"large:16:3 small:8:2"}
+jobs=${JOBS:-2}
 
 # The two builds compile side by side with one job each, because most of the
 # compile time sits in one generated file.
@@ -14,11 +23,12 @@ build_one() {
   IFS=: read -r name spc lanes <<<"$1"
   dir="$root/build/bitrec-$name"
   mkdir -p "$dir"
-  verilator --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style \
+  verilator --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
     --x-assign unique --x-initial unique \
     -GSPC="$spc" -GDECISION_LANES="$lanes" \
     -Irtl --top-module tb_bitrec --Mdir "$dir/obj" -o tb_bitrec \
-    rtl/lvt_pkg.sv rtl/lvt_bitrec_line.sv rtl/lvt_bitrec_nco.sv rtl/lvt_bitrec_spi.sv rtl/lvt_bitrec.sv \
+    rtl/lvt_pkg.sv rtl/lvt_bitrec_line.sv rtl/lvt_bitrec_nco.sv rtl/lvt_bitrec_spi.sv rtl/lvt_bitrec_i2c.sv \
+    rtl/lvt_bitrec.sv \
     dv/unit/bitrec/bitrec_tb_pkg.sv dv/unit/bitrec/tb_bitrec.sv >"$dir/build.log" 2>&1
 }
 
@@ -62,7 +72,7 @@ for name in $built; do
     echo "$name ${entry%%:*} ${entry##*:}"
   done
 done | awk '$2 == "period_max" {print; next} {rest = rest $0 "\n"} END {printf "%s", rest}' >"$jobs_file"
-results=$(xargs -P 2 -L 1 bash -c 'run_one "$@"' _ <"$jobs_file")
+results=$(xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$jobs_file")
 rm -f "$jobs_file"
 echo "$results"
 passed=$(grep -c "^pass" <<<"$results")

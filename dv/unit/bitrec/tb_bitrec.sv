@@ -9,6 +9,7 @@ module tb_bitrec;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic enable;
+  logic restart;
   slot_cfg_t cfg;
   word_tag_t tag_in, tag_out;
   logic [NumLines-1:0][SPC-1:0] level, edges;
@@ -29,6 +30,7 @@ module tb_bitrec;
       .clk_i(clk),
       .rst_ni(rst_n),
       .enable_i(enable),
+      .restart_i(restart),
       .cfg_i(cfg),
       .tag_i(tag_in),
       .level_i(level),
@@ -53,6 +55,7 @@ module tb_bitrec;
   longint now;  // next sample index
   longint idle_until;  // UART traffic starts after the idle wait of a restart
   logic [EpochW-1:0] epoch;
+  bit restart_pending;  // the next accepted word of an active slot restarts it
   int bubble_permille;
   int unsigned errors, words_checked, full_words, marker_overflows, decisions_checked;
   int unsigned markers_checked;
@@ -155,6 +158,8 @@ module tb_bitrec;
     entry.first_sample = now;
     tag_in = entry.tag;
     enable = active;
+    restart = valid && active && restart_pending;
+    if (restart) restart_pending = 1'b0;
     if (valid && quiet_word() && (!active || model.next_action() >= now + SPC)) begin
       // Fast path for long periods, nothing can happen in this word
       for (int line = 0; line < NumLines; line++) begin
@@ -198,8 +203,11 @@ module tb_bitrec;
     repeat (3) clock_word(1'b0, 1'b1);
   endtask
 
+  // The slot controller restarts an active slot at the first accepted word of
+  // a new epoch
   task automatic new_epoch();
     epoch = epoch + 1'b1;
+    restart_pending = 1'b1;
     model.restart_from(now);
     idle_until = now + config_now.idle_samples() + 1;
   endtask
@@ -212,6 +220,7 @@ module tb_bitrec;
     model.cfg = next;
     epoch = epoch + 1'b1;
     repeat (idle_words) clock_word(1'b1, 1'b0);
+    restart_pending = 1'b1;
     model.restart_from(now);
     idle_until = now + config_now.idle_samples() + 1;
   endtask
@@ -220,9 +229,11 @@ module tb_bitrec;
     tick();
     rst_n  = 1'b0;
     tag_in = '0;
+    restart = 1'b0;
     pipeline.delete();
     repeat (2) tick();
     rst_n = 1'b1;
+    restart_pending = 1'b1;
     model.restart_from(now);
     idle_until = now + config_now.idle_samples() + 1;
   endtask
@@ -413,8 +424,8 @@ module tb_bitrec;
     end
   endtask
 
-  // Nothing is committed here, so the epoch stays 0 and only the reset itself
-  // can put the slot into hunting. An idle line must then give no decision.
+  // Nothing is committed here, so the epoch stays 0. After the reset the slot
+  // is restarted as a commit would, and an idle line must give no decision.
   task automatic test_reset_idle();
     real period = real'(config_now.period_fixed()) / 256.0;
     real start;
@@ -663,8 +674,10 @@ module tb_bitrec;
     now = 0;
     idle_until = config_now.idle_samples() + 1;
     epoch = '0;
+    restart_pending = 1'b1;
     bubble_permille = 0;
     enable = 1'b0;
+    restart = 1'b0;
     tag_in = '0;
     level = '0;
     edges = '0;
