@@ -888,15 +888,17 @@ Unit               Inputs                                                       
 ``lvt_front``      ``sample_i``, ``sample_valid_i``, ``sample_ready_i``,            4            ``line_tag_o``, ``line_level_o[slot][line][pos]``,
                    ``epoch_i``, ``glitch_i[ch]``, ``slot_cfg_i[slot]``,                          ``line_edge_o[slot][line][pos]``
                    ``qual_cfg_i[q]``                                                7            ``qual_valid_o[q]``, ``qual_pos_o[q]``
-``lvt_bitrec``     ``enable_i``, ``cfg_i``, ``tag_i``, ``level_i[line][pos]``,      6            ``tag_o``, ``decision_o[lane]``, ``marker_o[2]``
-                   ``edge_i[line][pos]``
-``lvt_dec_sync``,  ``enable_i``, ``cfg_i``, ``tag_i``, ``decision_i[lane]``,        6 (comb.)    ``lane_o[lane]``, ``marker_o[2]`` into ``lvt_fe_reg``
-``lvt_dec_async``  ``marker_i[2]``
+``lvt_bitrec``     ``enable_i``, ``restart_i``, ``cfg_i``, ``tag_i``,               6            ``tag_o``, ``decision_o[lane]``, ``marker_o[2]``
+                   ``level_i[line][pos]``, ``edge_i[line][pos]``
+``lvt_dec_sync``,  ``enable_i``, ``restart_i``, ``cfg_i``, ``tag_i``,               6 (comb.)    ``lane_o[lane]``, ``marker_o[2]`` into ``lvt_fe_reg``
+``lvt_dec_async``  ``decision_i[lane]``, ``marker_i[2]``
 ``lvt_fe_reg``     ``tag_i``, ``lane_i``, ``marker_i``                              7            ``tag_o``, ``lane_o``, ``marker_o``
-``lvt_slot``       ``enable_i``, ``cfg_i``, ``tag_i``, ``level_i``, ``edge_i``      7            ``fe_tag_o``, ``fe_lane_o[lane]``, ``fe_marker_o[2]``
-``lvt_tree``       ``slot_enable_i``, ``cmp_cfg_i[slot][cmp]``,                     9            ``tag_o``, ``fire_o[cond][pos]``, ``source_o[cond][pos]``,
-                   ``cond_cfg_i[cond]``, ``tag_i``, ``fe_lane_i[slot][lane]``,                   ``field_o[cond][pos]``
-                   ``fe_marker_i[slot][2]``, ``qual_valid_i``, ``qual_pos_i``
+``lvt_slot``       ``enable_i``, ``restart_i``, ``cfg_i``, ``tag_i``, ``level_i``,  7            ``fe_tag_o``, ``fe_lane_o[lane]``, ``fe_marker_o[2]``
+                   ``edge_i``
+``lvt_tree``       ``slot_enable_i``, ``slot_restart_i``,                           9            ``tag_o``, ``fire_o[cond][pos]``, ``source_o[cond][pos]``,
+                   ``cmp_cfg_i[slot][cmp]``, ``cond_cfg_i[cond]``, ``tag_i``,                    ``field_o[cond][pos]``
+                   ``fe_lane_i[slot][lane]``, ``fe_marker_i[slot][2]``,
+                   ``qual_valid_i``, ``qual_pos_i``
 ``lvt_seq``        ``commit_i``, ``disarm_i``, ``epoch_i``, ``single_shot_i``,      11           ``tag_o``, ``trigger_o``, ``trig_pos_o``, ``trig_state_o``,
                    ``branch_cfg_i``, ``counter_cfg_i``, ``timer_cfg_i``,                         ``trig_source_o``, ``trig_field_o``, ``rearm_o``, ``rearm_pos_o``,
                    ``holdoff_cfg_i``, ``slot_cfg_i``, ``cond_cfg_i``, ``tag_i``,                 ``arm_state_o``, ``state_o``, ``overrun_o``, ``slot_run_o[slot]``;
