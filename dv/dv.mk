@@ -8,11 +8,11 @@ RUN_DIR ?= build/tb-runs
 
 TB_SOURCES := dv/model/lvt_model_pkg.sv dv/tb/lvt_tb_if.sv dv/tb/lvt_tb_pkg.sv \
   dv/tests/lvt_tests.sv dv/tb/tb_top.sv
-TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/model/*.sv) $(wildcard rtl/*.sv rtl/*.svh) rtl/large.f rtl/small.f
+TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/model/*.sv dv/tb/*.svh) dv/tests/lvt_tests_proto.sv $(wildcard rtl/*.sv rtl/*.svh) rtl/large.f rtl/small.f
 
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) \
   --timescale 1ns/1ps --top-module tb_top -Wno-fatal -Wno-lint -Wno-style \
-  +incdir+dv/model +incdir+rtl -o Vtb_top
+  +incdir+dv/model +incdir+dv/tb +incdir+dv/tests +incdir+rtl -o Vtb_top
 
 # Test lines without comments or blank lines, numbered from 1
 list_lines = $(shell grep -cv -e '^[[:space:]]*\#' -e '^[[:space:]]*$$' $(1))

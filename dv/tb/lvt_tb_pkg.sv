@@ -173,7 +173,7 @@ package lvt_tb_pkg;
         define(slot_addr(s, SlotSpi), 8, 32'h0000_0F3F);
         define(slot_addr(s, SlotExt), 0, 32'h1);
         for (int unsigned c = 0; c < NumComparators; c++) begin
-          define(cmp_addr(s, c, CmpCtrl), 0, 32'h00F1_3F07);
+          define(cmp_addr(s, c, CmpCtrl), 0, 32'h01F1_3F07);
           define(cmp_addr(s, c, CmpA), 0, 32'hFFFF_FFFF);
           define(cmp_addr(s, c, CmpB), 0, 32'hFFFF_FFFF);
         end
@@ -239,19 +239,28 @@ package lvt_tb_pkg;
   class lvt_slot_setup;
     proto_e focus;  // protocol forced on the first slot
     bit first;
+    bit mix_all;  // other slots may take any protocol
     bit long_period;
     int unsigned long_log2 = 24;
+    int unsigned period_log2_max = 12;  // top band of an ordinary draw
     int unsigned spc;
 
+    // Directed tests put these data bytes into frames
+    int unsigned pattern_percent;
+    bit [7:0] pattern[2];
+
+    // Weighted draws are rolls mapped in post_randomize, since dist and
+    // arithmetic constraints slow the solver by an order of magnitude.
     rand proto_e proto;
     rand int unsigned traffic_roll;  // 0 keeps the slot idle
-    rand int unsigned period_band;
-    rand int unsigned period_int;
+    rand int unsigned band_roll;
+    rand int unsigned period_log2;
+    rand bit [23:0] period_mantissa;
     rand int unsigned period_frac;
-    rand int unsigned sample_int;
+    rand int unsigned sample_share;  // sample point in percent of the period
     rand int unsigned sample_frac;
     rand int unsigned sample_style;
-    rand int unsigned sjw;
+    rand int unsigned sjw_roll;
     rand int unsigned sjw_style;
     rand int unsigned data_bits;
     rand int unsigned parity;
@@ -261,66 +270,51 @@ package lvt_tb_pkg;
     rand bit cpol;
     rand bit cpha;
     rand bit cs_high;
+    rand bit lin_enhanced;
     rand bit clock_invert;
     rand bit data_invert;
     rand bit select_invert;
     rand int mismatch_ppm;
     rand int unsigned jitter;
     rand int unsigned half_min;
-    rand int unsigned half_max;
-    rand int unsigned error_percent;
+    rand int unsigned half_span;
+    rand int unsigned error_roll;
+    rand int unsigned error_level;
     rand int unsigned glitch_percent;
-    rand int unsigned drop_percent;
+    rand int unsigned drop_roll;
+    rand int unsigned drop_level;
     rand int unsigned min_gap_percent;
     rand bit [31:0] hot_value;
+
+    // Derived in post_randomize
+    int unsigned period_int;
+    int unsigned sample_int;
+    int unsigned sjw;
+    int unsigned half_max;
+    int unsigned error_percent;
+    int unsigned drop_percent;
 
     // Non-random results of the channel allocation
     int unsigned channel[NumLines];
     real bus_period_fixed;  // overrides the mismatch when set
 
     constraint c_proto {
-      proto inside {PROTO_OFF, PROTO_UART, PROTO_SPI};
+      proto inside {PROTO_OFF, PROTO_UART, PROTO_LIN, PROTO_CAN, PROTO_SPI, PROTO_I2C};
+      !mix_all -> proto inside {PROTO_OFF, PROTO_UART, PROTO_SPI};
       first -> proto == focus;
       traffic_roll < 7;
       first -> traffic_roll != 0;
     }
 
-    constraint c_period {
+    constraint c_timing {
+      band_roll < 100;
+      period_log2 inside {[3 : 24]};
       period_frac < FracScale;
+      sample_share inside {[1 : 99]};
       sample_frac < FracScale;
-      long_period ->
-      period_int inside {[(1 << long_log2) - (1 << (long_log2 - 4)) : (1 << long_log2)]};
-      period_band dist {
-        0 := 35,
-        1 := 60,
-        2 := 5
-      };
-      (!long_period && period_band == 0) -> period_int inside {[8 : 16]};
-      (!long_period && period_band == 1) -> period_int inside {[17 : 100]};
-      (!long_period && period_band == 2) -> period_int inside {[101 : 1000]};
-      period_int == PeriodTop -> period_frac == 0;
-    }
-
-    constraint c_sample {
-      sample_style dist {
-        0 := 8,
-        1 := 2
-      };
-      sample_int >= 1;
-      sample_int < period_int;
-      sample_style == 0 -> (sample_int * 4 >= period_int && sample_int * 4 <= period_int * 3);
-    }
-
-    constraint c_sjw {
-      sjw_style dist {
-        0 := 7,
-        1 := 2,
-        2 := 1
-      };
-      sjw + 6 <= period_int;
-      sjw_style == 0 -> (sjw >= 1 && sjw * 8 <= period_int + 8);
-      sjw_style == 1 -> sjw == 0;
-      sjw_style == 2 -> sjw == period_int - 6;
+      sample_style < 10;
+      sjw_roll < 1000;
+      sjw_style < 10;
     }
 
     constraint c_format {
@@ -331,25 +325,60 @@ package lvt_tb_pkg;
 
     constraint c_bus {
       mismatch_ppm inside {[-MismatchMaxPpm : MismatchMaxPpm]};
-      period_int < 16 -> jitter == 0;
       jitter <= 2;
       half_min inside {[4 : 40]};
-      half_max inside {[4 : 60]};
-      half_max >= half_min;
-      error_percent dist {
-        0 := 3,
-        [1 : 20] := 7
-      };
+      half_span <= 56;
+      error_roll < 10;
+      error_level inside {[1 : 20]};
       glitch_percent <= 40;
-      drop_percent dist {
-        0 := 5,
-        [1 : 30] := 5
-      };
+      drop_roll < 2;
+      drop_level inside {[1 : 30]};
       min_gap_percent <= 100;
     }
 
+    // Periods are log-uniform within a band, and the bands favour short
+    // periods so that a run of thousands of frames stays short.
+    function void post_randomize();
+      int unsigned log2;
+      int unsigned top;
+      top = (period_log2_max < 24) ? period_log2_max : 24;
+      if (band_roll < 35) log2 = 3;
+      else if (band_roll < 90) log2 = 4 + band_roll % 3;
+      else if (band_roll < 98 || top < 10) log2 = 7 + band_roll % 3;
+      else log2 = 10 + period_log2 % (top - 9);
+      if (long_period) begin
+        period_int = (1 << long_log2) - period_mantissa % (1 << (long_log2 - 4));
+      end else begin
+        period_int = (1 << log2) + period_mantissa % (1 << log2);
+      end
+      if (period_int >= PeriodTop) begin
+        period_int  = PeriodTop;
+        period_frac = 0;
+      end
+
+      if (sample_style < 8) sample_int = period_int * (25 + sample_share / 2) / 100;
+      else sample_int = 1 + longint'(period_int - 1) * sample_share / 100;
+      if (sample_int < 1) sample_int = 1;
+      if (sample_int >= period_int) sample_int = period_int - 1;
+
+      if (sjw_style < 7) sjw = 1 + sjw_roll % ((period_int + 8) / 8);
+      else if (sjw_style < 9) sjw = 0;
+      else sjw = period_int - 6;
+      if (sjw + 6 > period_int) sjw = period_int - 6;
+
+      if (period_int < 16) jitter = 0;
+      half_max = half_min + half_span;
+      if (half_max > 60) half_max = 60;
+      error_percent = (error_roll < 2) ? 0 : error_level;
+      drop_percent  = (drop_roll == 0) ? 0 : drop_level;
+    endfunction
+
     function bit traffic();
       return traffic_roll != 0;
+    endfunction
+
+    function bit asynchronous();
+      return proto inside {PROTO_UART, PROTO_LIN, PROTO_CAN};
     endfunction
 
     function real period_real();
@@ -371,16 +400,34 @@ package lvt_tb_pkg;
 
     // Shortest pulse the bus makes, so a glitch filter never eats a real bit
     function int unsigned shortest_pulse();
-      if (proto == PROTO_SPI) return half_min;
+      if (proto == PROTO_SPI || proto == PROTO_I2C) return half_min;
       return int'($floor(bus_period())) - 2 * jitter - 1;
     endfunction
+
+    function bit invert_of(int unsigned line);
+      case (line)
+        LineClock: return clock_invert;
+        LineData:  return data_invert;
+        default:   return select_invert;
+      endcase
+    endfunction
+
+    function bit [NumLines-1:0] lines();
+      if (proto == PROTO_SPI) return 3'b111;
+      if (proto == PROTO_I2C) return 3'b011;
+      return 3'b010;
+    endfunction
   endclass
+
+  `include "lvt_tb_fields.svh"
 
   // CONFIGURATION
   class lvt_config;
     lvt_build_t build;
     proto_e focus;
     bit long_period;
+    bit mix_all;  // other slots may run LIN, CAN or I2C
+    int unsigned period_log2_max = 12;
     lvt_slot_setup slots[MaxSlots];
 
     rand int unsigned num_states_used;
@@ -469,6 +516,8 @@ package lvt_tb_pkg;
         slots[s].long_period = long_period && (s == 0);
         slots[s].long_log2 = long_log2;
         slots[s].spc = build.spc;
+        slots[s].mix_all = mix_all;
+        slots[s].period_log2_max = period_log2_max;
         if (slots[s].randomize() == 0) return 0;
       end
       if (this.randomize() == 0) return 0;
@@ -517,11 +566,7 @@ package lvt_tb_pkg;
           slots[s].channel[l] = pick(0, build.num_channels - 1);
         end
         if (!slot_active(s)) continue;
-        if (slots[s].proto == PROTO_SPI) begin
-          line_used[s] = 3'b111;
-        end else begin
-          line_used[s] = 3'b010;
-        end
+        line_used[s] = slots[s].lines();
         needed = $countones(line_used[s]);
         if (next + needed > build.num_channels) begin
           slots[s].proto = PROTO_OFF;
@@ -561,6 +606,7 @@ package lvt_tb_pkg;
     function field_id_e draw_field(proto_e proto);
       int unsigned roll;
       roll = pick(0, 99);
+      if (proto inside {PROTO_LIN, PROTO_CAN, PROTO_I2C}) return proto_field(proto, roll);
       if (proto == PROTO_SPI) begin
         if (roll < 78) return SPI_WORD;
         if (roll < 93) return SPI_CS_ABORT;
@@ -573,9 +619,9 @@ package lvt_tb_pkg;
       return UART_BREAK;
     endfunction
 
-    function int unsigned field_width(int unsigned s, field_id_e field);
+    function int unsigned field_width(int unsigned s, field_id_e field, bit format = 0);
       if (field == UART_DATA || field == SPI_WORD) return slots[s].width();
-      return 1;
+      return proto_field_width(field, format);
     endfunction
 
     function bit [31:0] random_mask(int unsigned width);
@@ -603,12 +649,13 @@ package lvt_tb_pkg;
       entry.kind = cmp_kind_e'(pick(0, 3));
       entry.field = draw_field(slots[s].proto);
       entry.occ_any = chance(70);
-      if (slots[s].proto == PROTO_SPI) begin
+      entry.format = has_format(entry.field) && chance(50);
+      if (slots[s].proto == PROTO_SPI || counted_field(entry.field)) begin
         entry.occurrence = OccW'(pick(0, 3));
       end else begin
         entry.occurrence = OccW'(chance(80) ? 0 : pick(1, 15));
       end
-      width = field_width(s, entry.field);
+      width = field_width(s, entry.field, entry.format);
       full = (width >= 32) ? 32'hFFFF_FFFF : ((32'h1 << width) - 1);
       hot = (width == 1) ? 32'h1 : (slots[s].hot_value & full);
       spread = 32'(pick(0, 3)) << pick(0, (width > 2) ? width - 2 : 0);
@@ -1027,6 +1074,26 @@ package lvt_tb_pkg;
                 slots[s].traffic()
             )
           };
+        end else if (slots[s].proto != PROTO_SPI) begin
+          text = {
+            text,
+            $sformatf(
+                "slot %0d %s ch %0d/%0d, T %0d+%0d/256, SP %0d+%0d/256, SJW %0d, mismatch %0d ppm, half %0d..%0d, traffic %0d; ",
+                s,
+                slots[s].proto.name(),
+                slots[s].channel[LineClock],
+                slots[s].channel[LineData],
+                slots[s].period_int,
+                slots[s].period_frac,
+                slots[s].sample_int,
+                slots[s].sample_frac,
+                slots[s].sjw,
+                slots[s].mismatch_ppm,
+                slots[s].half_min,
+                slots[s].half_max,
+                slots[s].traffic()
+            )
+          };
         end else begin
           text = {
             text,
@@ -1073,6 +1140,7 @@ package lvt_tb_pkg;
       value[13:8] = entry.field;
       value[16] = entry.occ_any;
       value[23:20] = entry.occurrence;
+      value[24] = entry.format;
       return value;
     endfunction
 
@@ -1188,6 +1256,7 @@ package lvt_tb_pkg;
         value[10] = slots[s].cpha;
         value[11] = slots[s].cs_high;
         target[int'(slot_addr(s, SlotSpi))] = value;
+        target[int'(slot_addr(s, SlotExt))] = {31'b0, slots[s].lin_enhanced};
       end
       if (seq_extras) put_qualifiers(target);
       put_tree(target);
@@ -1284,6 +1353,7 @@ package lvt_tb_pkg;
     int unsigned glitches_sent;
     int unsigned frames_min_gap;
     int unsigned put_failures;
+    static longint unsigned frames_by_proto[int];  // every frame since the start of the run
 
     // Per-line changes of the frame being built, in logical levels
     longint unsigned line_time[NumLines][$];
@@ -1355,37 +1425,34 @@ package lvt_tb_pkg;
     virtual function void emit_frame();
     endfunction
 
-    function bit [31:0] draw_value();
-      if (chance(40)) return setup.hot_value & setup.width_mask();
-      return $urandom & setup.width_mask();
+    function void note_frame(proto_e proto);
+      if (frames_by_proto.exists(int'(proto))) frames_by_proto[int'(proto)]++;
+      else frames_by_proto[int'(proto)] = 1;
     endfunction
   endclass
 
-  class lvt_uart_gen extends lvt_bus_gen;
-    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
-      super.new(stim, setup, glitch_n);
-    endfunction
+  // UART FRAME
+  // Kinds: 0 clean, 1 parity error, 2 stop bit low, 3 break
+  class lvt_uart_frame;
+    lvt_slot_setup setup;
 
-    virtual function bit idle_level(int unsigned line);
-      if (line == LineData) return 1'b1;
-      return stim.last_level(setup.channel[line]) ^ invert(line);
-    endfunction
+    rand bit [31:0] value;
+    rand bit [6:0] hot_roll;
+    rand bit [6:0] error_roll;
+    rand bit [1:0] kind_pick;
+    rand bit [1:0] extra_bits;
+    rand bit [6:0] gap_roll;
+    rand bit [8:0] gap_share;
+    rand bit [4:0] gap_bits;
 
-    virtual function void emit_frame();
-      bit bits[$];
-      bit [31:0] data;
+    bit [31:0] data;
+    int unsigned kind;
+    bit bits[$];
+
+    function void post_randomize();
       bit parity_bit;
-      int unsigned kind;
-      int unsigned extra_bits;
-      real period;
-      longint unsigned start;
-      longint unsigned edge_at;
-      longint unsigned frame_end;
-      int jitter;
-
-      data = draw_value();
-      kind = 0;
-      if (chance(setup.error_percent)) kind = pick(1, 3);
+      data = ((hot_roll % 100 < 40) ? setup.hot_value : value) & setup.width_mask();
+      kind = (error_roll % 100 < setup.error_percent) ? 1 + kind_pick % 3 : 0;
       if (kind == 3) data = 0;
 
       case (setup.parity)
@@ -1397,6 +1464,7 @@ package lvt_tb_pkg;
       if (kind == 1) parity_bit = !parity_bit;
       if (kind == 3) parity_bit = 1'b0;
 
+      bits.delete();
       bits.push_back(1'b0);
       for (int unsigned i = 0; i < setup.data_bits; i++) begin
         bits.push_back(data[i]);
@@ -1404,10 +1472,47 @@ package lvt_tb_pkg;
       if (setup.parity != PARITY_NONE) bits.push_back(parity_bit);
       bits.push_back(kind < 2);
       if (setup.stop2) bits.push_back(kind != 3);
-      extra_bits = (kind == 3) ? pick(0, 3) : 0;
-      for (int unsigned i = 0; i < extra_bits; i++) begin
-        bits.push_back(1'b0);
+      if (kind == 3) begin
+        for (int unsigned i = 0; i < extra_bits; i++) bits.push_back(1'b0);
       end
+    endfunction
+
+    // Idle time after the frame, in samples
+    function longint unsigned gap(real period, output bit minimum);
+      minimum = gap_roll % 100 < setup.min_gap_percent;
+      if (minimum) return 0;
+      if (gap_share % 10 != 0) return longint'($floor(period * real'(gap_share % 301) / 100.0));
+      return longint'($floor(period * real'(3 + gap_bits % 18)));
+    endfunction
+  endclass
+
+  class lvt_uart_gen extends lvt_bus_gen;
+    lvt_uart_frame frame;
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+      frame = new();
+      frame.srandom($urandom);
+      frame.setup = setup;
+    endfunction
+
+    virtual function bit idle_level(int unsigned line);
+      if (line == LineData) return 1'b1;
+      return stim.last_level(setup.channel[line]) ^ invert(line);
+    endfunction
+
+    virtual function void emit_frame();
+      bit bits[$];
+      real period;
+      longint unsigned start;
+      longint unsigned edge_at;
+      longint unsigned frame_end;
+      longint unsigned idle;
+      bit minimum;
+      int jitter;
+
+      if (frame.randomize() == 0) $fatal(1, "UART frame draw failed");
+      bits = frame.bits;
 
       period = setup.bus_period();
       start  = horizon;
@@ -1425,22 +1530,69 @@ package lvt_tb_pkg;
         line_put(LineData, frame_end, 1'b1);
         horizon = frame_end + 1;
       end
-      if (chance(setup.min_gap_percent)) begin
-        frames_min_gap++;
-      end else if (chance(90)) begin
-        horizon = horizon + longint'($floor(period * real'(pick(0, 300)) / 100.0));
-      end else begin
-        horizon = horizon + longint'($floor(period * real'(pick(3, 20))));
-      end
+      idle = frame.gap(period, minimum);
+      if (minimum) frames_min_gap++;
+      horizon = horizon + idle;
       flush_line(LineData, horizon);
-      if (kind != 0) errors_sent++;
+      if (frame.kind != 0) errors_sent++;
       frames_sent++;
+      note_frame(PROTO_UART);
+    endfunction
+  endclass
+
+  // SPI FRAME
+  class lvt_spi_frame;
+    lvt_slot_setup setup;
+
+    rand bit [6:0] fast_roll;
+    rand bit fast_pick;
+    rand bit [5:0] half_roll;
+    rand bit [1:0] words_pick;
+    rand bit [6:0] drop_roll;
+    rand bit [4:0] cut_roll;
+    rand bit [5:0] lead_roll;
+    rand bit [5:0] release_roll;
+    rand bit [2:0] trailing_roll;
+    rand bit [6:0] gap_roll;
+    rand bit [9:0] gap_share;
+    rand bit [31:0] fill_seed;
+
+    bit fast;
+    bit drop;
+    int unsigned half;
+    int unsigned words;
+    int unsigned bits;
+    int unsigned trailing;
+    bit [31:0] values[];
+
+    function void post_randomize();
+      int unsigned fill;
+      fast  = fast_roll % 100 < setup.error_percent / 4;
+      half  = fast ? 2 + fast_pick : setup.half_min + half_roll % (setup.half_max - setup.half_min + 1);
+      words = 1 + words_pick;
+      bits  = words * setup.word_bits;
+      drop  = drop_roll % 100 < setup.drop_percent;
+      if (drop) bits = bits - (1 + cut_roll % (setup.word_bits - 1));
+      trailing = (drop && trailing_roll[0]) ? 1 + trailing_roll[2:1] % 3 : 0;
+      values = new[words];
+      fill = fill_seed;
+      foreach (values[i]) begin
+        fill = fill * 1103515245 + 12345;
+        values[i] = (fill[30:24] % 100 < 40) ? setup.hot_value : {fill[15:0], fill_seed[31:16] ^ 16'(i)};
+        if (i < 2 && fill[13:7] % 100 < setup.pattern_percent) values[i] = 32'(setup.pattern[i]);
+        values[i] = values[i] & setup.width_mask();
+      end
     endfunction
   endclass
 
   class lvt_spi_gen extends lvt_bus_gen;
+    lvt_spi_frame frame;
+
     function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
       super.new(stim, setup, glitch_n);
+      frame = new();
+      frame.srandom($urandom);
+      frame.setup = setup;
     endfunction
 
     virtual function bit idle_level(int unsigned line);
@@ -1453,11 +1605,8 @@ package lvt_tb_pkg;
 
     virtual function void emit_frame();
       int unsigned half;
-      int unsigned words;
       int unsigned bits;
       int unsigned trailing;
-      bit drop;
-      bit fast;
       bit [31:0] value;
       bit bit_value;
       longint unsigned assert_time;
@@ -1466,20 +1615,17 @@ package lvt_tb_pkg;
       longint unsigned release_time;
       int unsigned weight;
 
-      fast  = chance(setup.error_percent / 4);
-      half  = fast ? pick(2, 3) : pick(setup.half_min, setup.half_max);
-      words = pick(1, 4);
-      bits  = words * setup.word_bits;
-      drop  = chance(setup.drop_percent);
-      if (drop) bits = bits - pick(1, setup.word_bits - 1);
+      if (frame.randomize() == 0) $fatal(1, "SPI frame draw failed");
+      half = frame.half;
+      bits = frame.bits;
 
       assert_time = horizon;
       line_put(LineSelect, assert_time, setup.cs_high);
       line_put(LineClock, assert_time, setup.cpol);
-      slot_start = assert_time + half + pick(0, half);
+      slot_start = assert_time + half + frame.lead_roll % (half + 1);
       value = 0;
       for (int unsigned i = 0; i < bits; i++) begin
-        if (i % setup.word_bits == 0) value = draw_value();
+        if (i % setup.word_bits == 0) value = frame.values[i/setup.word_bits];
         weight = setup.msb_first ? setup.word_bits - 1 - (i % setup.word_bits) : i % setup.word_bits;
         bit_value = value[weight];
         if (i == 0) line_put(LineData, assert_time, bit_value);
@@ -1494,11 +1640,11 @@ package lvt_tb_pkg;
         slot_start += 2 * half;
       end
       bits_end = slot_start;
-      release_time = bits_end + pick(1, half);
+      release_time = bits_end + 1 + frame.release_roll % half;
       line_put(LineSelect, release_time, !setup.cs_high);
 
       // Clocking on after CS release must give no decision
-      trailing   = (drop && chance(50)) ? pick(1, 3) : 0;
+      trailing   = frame.trailing;
       slot_start = release_time + half;
       for (int unsigned i = 0; i < trailing; i++) begin
         line_put(LineClock, slot_start, !setup.cpol);
@@ -1506,16 +1652,17 @@ package lvt_tb_pkg;
         slot_start += 2 * half;
       end
 
-      if (chance(setup.min_gap_percent)) begin
+      if (frame.gap_roll % 100 < setup.min_gap_percent) begin
         horizon = slot_start + 1 + ((glitch_n[LineSelect] > 1) ? glitch_n[LineSelect] : 1);
       end else begin
-        horizon = slot_start + 1 + pick(half, 12 * half);
+        horizon = slot_start + 1 + half + frame.gap_share % (11 * half + 1);
       end
       flush_line(LineSelect, horizon);
       flush_line(LineClock, horizon);
       flush_line(LineData, horizon);
-      if (drop || fast) errors_sent++;
+      if (frame.drop || frame.fast) errors_sent++;
       frames_sent++;
+      note_frame(PROTO_SPI);
     endfunction
   endclass
 
@@ -1611,6 +1758,41 @@ package lvt_tb_pkg;
       horizon = start + pace + pick(0, 2 * jiggle) - jiggle;
     endfunction
   endclass
+
+  `include "lvt_tb_can.svh"
+  `include "lvt_tb_lin.svh"
+  `include "lvt_tb_i2c.svh"
+
+  function automatic lvt_bus_gen new_bus_gen(lvt_stimulus stim, lvt_slot_setup setup,
+                                             int unsigned glitch_n[NumLines]);
+    case (setup.proto)
+      PROTO_SPI: begin
+        lvt_spi_gen spi;
+        spi = new(stim, setup, glitch_n);
+        return spi;
+      end
+      PROTO_CAN: begin
+        lvt_can_gen can;
+        can = new(stim, setup, glitch_n);
+        return can;
+      end
+      PROTO_LIN: begin
+        lvt_lin_gen lin;
+        lin = new(stim, setup, glitch_n);
+        return lin;
+      end
+      PROTO_I2C: begin
+        lvt_i2c_gen i2c;
+        i2c = new(stim, setup, glitch_n);
+        return i2c;
+      end
+      default: begin
+        lvt_uart_gen uart;
+        uart = new(stim, setup, glitch_n);
+        return uart;
+      end
+    endcase
+  endfunction
 
   // SAMPLE DRIVER
   class lvt_sample_driver;
@@ -2409,15 +2591,7 @@ package lvt_tb_pkg;
         for (int l = 0; l < NumLines; l++) begin
           glitch_n[l] = configuration.glitch[configuration.slots[s].channel[l]];
         end
-        if (configuration.slots[s].proto == PROTO_SPI) begin
-          lvt_spi_gen spi;
-          spi = new(stim, configuration.slots[s], glitch_n);
-          gen = spi;
-        end else begin
-          lvt_uart_gen uart;
-          uart = new(stim, configuration.slots[s], glitch_n);
-          gen  = uart;
-        end
+        gen = new_bus_gen(stim, configuration.slots[s], glitch_n);
         for (int l = 0; l < NumLines; l++) begin
           if (!configuration.line_used[s][l]) continue;
           level = gen.idle_level(l) ^ gen.invert(l);
@@ -2436,18 +2610,9 @@ package lvt_tb_pkg;
         for (int l = 0; l < NumLines; l++) begin
           glitch_n[l] = configuration.glitch[configuration.slots[s].channel[l]];
         end
-        if (configuration.slots[s].proto == PROTO_SPI) begin
-          lvt_spi_gen spi;
-          spi = new(stim, configuration.slots[s], glitch_n);
-          spi.frames_left = frames;
-          gens.push_back(spi);
-        end else begin
-          lvt_uart_gen uart;
-          uart = new(stim, configuration.slots[s], glitch_n);
-          uart.frames_left = frames;
-          gens.push_back(uart);
-          note_period(configuration.slots[s].period_int);
-        end
+        gens.push_back(new_bus_gen(stim, configuration.slots[s], glitch_n));
+        gens[$].frames_left = frames;
+        if (configuration.slots[s].asynchronous()) note_period(configuration.slots[s].period_int);
       end
       if (!noise) return;
       for (int unsigned ch = 0; ch < build.num_channels; ch++) begin

@@ -3,6 +3,8 @@ package lvt_tests_pkg;
   import lvt_model_pkg::*;
   import lvt_tb_pkg::*;
 
+  typedef class lvt_proto_tests;
+
   class lvt_tests;
     lvt_env env;
     lvt_build_t build;
@@ -771,12 +773,20 @@ package lvt_tests_pkg;
         "holdoff_gap": holdoff_gap();
         "wide_limits": wide_limits();
         default: begin
-          $display("FAIL %s (unknown test)", name);
-          $fatal(1, "unknown test");
+          lvt_proto_tests proto;
+          bit found;
+          proto = new(this);
+          proto.run(name, found);
+          if (!found) begin
+            $display("FAIL %s (unknown test)", name);
+            $fatal(1, "unknown test");
+          end
         end
       endcase
       env.final_checks();
       env.finish(name);
     endtask
   endclass
+
+  `include "lvt_tests_proto.sv"
 endpackage

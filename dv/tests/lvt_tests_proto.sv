@@ -1,0 +1,908 @@
+  // GENERATORS FOR DIRECTED PROTOCOL TESTS
+
+  // Every frame carries one of two identifiers, standard or extended, and
+  // picks its own payload.
+  class lvt_can_id_gen extends lvt_can_gen;
+    bit [10:0] standard_id;
+    bit [28:0] extended_id;
+    int unsigned cross_percent;  // the other format with the same identifier bits
+    int unsigned force_fault;  // percent of frames with a stuff error
+    longint unsigned expected;
+    longint unsigned stuff_faults;
+    longint unsigned clean;
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function void next_frame();
+      bit swapped;
+      super.next_frame();
+      frame.overload = 0;
+      frame.fault = CAN_FRAME_OK;
+      swapped = (frame.fill_seed[15:9] % 100) < cross_percent;
+      if (frame.fill_seed[0]) begin
+        frame.extended = 0;
+        frame.base_id = swapped ? extended_id[28:18] : standard_id;
+        frame.ext_id = '0;
+      end else begin
+        frame.extended = 1;
+        {frame.base_id, frame.ext_id} = swapped ? {standard_id, 18'(frame.fill_seed[31:14])} : extended_id;
+      end
+      if ((frame.fill_seed[22:16] % 100) < force_fault) frame.fault = CAN_FRAME_STUFF;
+      frame.build();
+      if (frame.fault == CAN_FRAME_STUFF) stuff_faults++;
+      if (frame.fault == CAN_FRAME_OK) clean++;
+      if (frame.fault == CAN_FRAME_OK &&
+          (frame.extended ? frame.full_id() == extended_id : frame.base_id == standard_id))
+        expected++;
+    endfunction
+  endclass
+
+  // SPI frames of two or more words, counted for the pair of patterns
+  class lvt_spi_pair_gen extends lvt_spi_gen;
+    longint unsigned expected;
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function void emit_frame();
+      bit [31:0] mask;
+      super.emit_frame();
+      mask = setup.width_mask();
+      if (frame.words >= 2 && !frame.drop && !frame.fast &&
+          frame.values[0] == (32'(setup.pattern[0]) & mask) &&
+          frame.values[1] == (32'(setup.pattern[1]) & mask))
+        expected++;
+    endfunction
+  endclass
+
+  // 7-bit transfers to one address, some cut by a repeated START inside
+  // their address byte
+  class lvt_i2c_cut_gen extends lvt_i2c_gen;
+    bit [6:0] target;
+    int unsigned cut_percent;
+    longint unsigned expected;
+    longint unsigned cuts;
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function void next_frame();
+      super.next_frame();
+      frame.ten_bit = 0;
+      frame.address = {3'b000, target};
+      if (frame.second_address == target) frame.second_address = target ^ 7'h01;
+      if ((frame.fill_seed[15:9] % 100) < cut_percent) begin
+        frame.kind = I2C_CUT_RESTART;
+        frame.cut_spot = 1 + frame.fill_seed[4:0] % 6;
+        cuts++;
+      end else begin
+        frame.kind = I2C_PLAIN;
+        expected++;
+      end
+      frame.build();
+    endfunction
+  endclass
+
+  // Transfers of both address formats, most of them to the two targets
+  class lvt_i2c_target_gen extends lvt_i2c_gen;
+    bit [6:0] short_target;
+    bit [9:0] long_target;
+    int unsigned target_percent;
+    longint unsigned expected;
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function void next_frame();
+      super.next_frame();
+      if ((frame.fill_seed[15:9] % 100) < target_percent) begin
+        frame.address = frame.ten_bit ? long_target : {3'b000, short_target};
+        frame.build();
+      end
+      if (frame.ten_bit ? frame.address == long_target : frame.address[6:0] == short_target)
+        expected++;
+    endfunction
+  endclass
+
+  // PROTOCOL TESTS
+  class lvt_proto_tests;
+    lvt_tests base;
+    lvt_env env;
+    lvt_build_t build;
+
+    // Waveform check of the focus slot
+    int unsigned probe_limit;
+    longint unsigned probed_frames;
+    longint unsigned probe_errors;
+    longint unsigned boundary_edges;
+    bit probe_raw[NumLines][$];
+    longint unsigned probe_first;
+
+    function new(lvt_tests base);
+      this.base = base;
+      env = base.env;
+      build = base.build;
+    endfunction
+
+    function longint unsigned frames_of(proto_e proto);
+      if (!lvt_bus_gen::frames_by_proto.exists(int'(proto))) return 0;
+      return lvt_bus_gen::frames_by_proto[int'(proto)];
+    endfunction
+
+    function void error(string text);
+      probe_errors++;
+      env.error(text);
+    endfunction
+
+    function lvt_config new_config(proto_e focus, bit mix_all);
+      lvt_config configuration;
+      configuration = new(build);
+      configuration.srandom($urandom);
+      configuration.mix_all = mix_all;
+      configuration.period_log2_max = base.plusarg("PERIOD_LOG2", 12);
+      for (int s = 0; s < MaxSlots; s++) begin
+        configuration.slots[s].srandom($urandom);
+      end
+      if (!configuration.draw(focus, 0)) $fatal(1, "configuration draw failed");
+      return configuration;
+    endfunction
+
+    // Slot 0 alone, no errors, no glitches
+    function lvt_config quiet_config(proto_e focus);
+      lvt_config configuration;
+      configuration = new_config(focus, 0);
+      for (int unsigned s = 1; s < MaxSlots; s++) configuration.slots[s].proto = PROTO_OFF;
+      configuration.slots[0].error_percent = 0;
+      configuration.slots[0].drop_percent = 0;
+      configuration.slots[0].glitch_percent = 0;
+      if (configuration.slots[0].period_int > 64) begin
+        configuration.slots[0].period_int = pick(8, 64);
+        configuration.slots[0].sample_int = configuration.slots[0].period_int / 2;
+        configuration.slots[0].sjw = pick(1, 2);
+      end
+      return configuration;
+    endfunction
+
+    // Condition 0 is the AND or OR of the given comparators of slot 0, and
+    // it triggers with a holdoff of one word.
+    function void only_comparators(lvt_config configuration, bit [NumComparators-1:0] mask,
+                                   bit slot_and);
+      base.frequent_trigger(configuration, build.spc);
+      for (int unsigned c = 0; c < NumComparators; c++) configuration.cmp[0][c] = '0;
+      configuration.cond[0].slot_mask = 1;
+      configuration.cond[0].cmp_mask = '0;
+      configuration.cond[0].cmp_mask[0] = mask;
+      configuration.cond[0].slot_and = '0;
+      configuration.cond[0].slot_and[0] = slot_and;
+      configuration.cond[0].qual_mask = '0;
+    endfunction
+
+    function cmp_cfg_t equal(field_id_e field, bit [31:0] value, bit [31:0] mask, bit format = 0,
+                             int occurrence = -1);
+      cmp_cfg_t entry;
+      entry = '0;
+      entry.enable = 1;
+      entry.kind = CMP_MASK_EQ;
+      entry.field = field;
+      entry.format = format;
+      entry.occ_any = occurrence < 0;
+      entry.occurrence = OccW'((occurrence < 0) ? 0 : occurrence);
+      entry.a = value;
+      entry.b = mask;
+      return entry;
+    endfunction
+
+    function int unsigned glitch_of(lvt_config configuration, int unsigned line);
+      return configuration.glitch[configuration.slots[0].channel[line]];
+    endfunction
+
+    function lvt_bus_gen attach(lvt_config configuration, lvt_bus_gen gen, int unsigned frames);
+      gen.frames_left = frames;
+      env.gens.push_back(gen);
+      return gen;
+    endfunction
+
+    function void glitch_lines(lvt_config configuration, output int unsigned glitch_n[NumLines]);
+      for (int l = 0; l < NumLines; l++) glitch_n[l] = glitch_of(configuration, l);
+    endfunction
+
+    // Records the model predicts and the design drives over one directed run
+    task expect_records(string what, longint unsigned start_predicted,
+                        longint unsigned start_captured, longint unsigned expected);
+      longint unsigned predicted;
+      longint unsigned captured;
+      env.drain();
+      predicted = env.scoreboard.predicted - start_predicted;
+      captured  = env.acq.captured - start_captured;
+      $display("%s: %0d records expected, %0d predicted by the model, %0d driven", what, expected,
+               predicted, captured);
+      if (predicted != expected || captured != expected) begin
+        error($sformatf("%s: %0d records expected from the frames sent, model %0d, design %0d", what,
+                        expected, predicted, captured));
+      end
+    endtask
+
+    // WAVEFORM PROBE
+    // Raw samples of slot 0 are kept while the run is probed, then filtered
+    // and decoded here with code of its own and compared with the frames
+    // that the generator logged.
+    function void probe_start();
+      foreach (probe_raw[l]) probe_raw[l].delete();
+      probe_first = env.stim.now;
+    endfunction
+
+    function void probe_take(lvt_config configuration);
+      int unsigned channel;
+      for (int l = 0; l < NumLines; l++) begin
+        channel = configuration.slots[0].channel[l];
+        for (int unsigned k = 0; k < build.spc; k++) probe_raw[l].push_back(env.driver.word[channel][k]);
+      end
+    endfunction
+
+    // Filtered, inverted line levels, indexed from probe_first
+    function void probe_levels(lvt_config configuration, int unsigned line, output bit levels[$]);
+      int unsigned n;
+      bit level;
+      bit steady;
+      n = glitch_of(configuration, line);
+      level = 1'b0;
+      levels.delete();
+      for (int i = 0; i < probe_raw[line].size(); i++) begin
+        steady = 1;
+        for (int j = 1; j < int'(n) && i + j < probe_raw[line].size(); j++) begin
+          if (probe_raw[line][i+j] != probe_raw[line][i]) steady = 0;
+        end
+        if (steady || n < 2) level = probe_raw[line][i];
+        levels.push_back(level);
+      end
+      foreach (levels[i]) levels[i] = levels[i] ^ configuration.slots[0].invert_of(line);
+    endfunction
+
+    task run_probed(lvt_config configuration, int unsigned frames, bit probe,
+                    output lvt_bus_gen gen);
+      longint unsigned words;
+      env.settle(configuration);
+      env.write_config(configuration, 0);
+      env.arm();
+      env.run_words(2);
+      env.apply_knobs(configuration);
+      env.start_traffic(configuration, frames, 1);
+      gen = env.gens[0];
+      if (probe) begin
+        void'(keep(gen));
+        probe_start();
+      end
+      while (!env.traffic_done() || (probe && env.stim.busy())) begin
+        words = env.scoreboard.words;
+        env.tick();
+        if (probe && env.scoreboard.words != words) begin
+          if (probe_raw[0].size() == 0) probe_first = env.stim.now - build.spc;
+          probe_take(configuration);
+        end
+      end
+      env.run_traffic();
+      if (probe) check_waveforms(configuration, gen);
+    endtask
+
+    function bit keep(lvt_bus_gen gen);
+      lvt_can_gen can;
+      lvt_lin_gen lin;
+      lvt_i2c_gen i2c;
+      if ($cast(can, gen)) can.keep_frames = 1;
+      else if ($cast(lin, gen)) lin.keep_frames = 1;
+      else if ($cast(i2c, gen)) i2c.keep_frames = 1;
+      else return 0;
+      return 1;
+    endfunction
+
+    function void check_waveforms(lvt_config configuration, lvt_bus_gen gen);
+      lvt_can_gen can;
+      lvt_lin_gen lin;
+      lvt_i2c_gen i2c;
+      bit data[$];
+      bit clock[$];
+      probe_levels(configuration, LineData, data);
+      if ($cast(can, gen)) begin
+        foreach (can.log[i]) check_can(can.log[i], data, configuration.slots[0].bus_period());
+      end else if ($cast(lin, gen)) begin
+        foreach (lin.log[i]) check_lin(lin.log[i], data, configuration.slots[0]);
+      end else if ($cast(i2c, gen)) begin
+        probe_levels(configuration, LineClock, clock);
+        foreach (i2c.log[i]) begin
+          if (i + 1 < i2c.log.size()) check_i2c(i2c.log[i], clock, data, i2c.log[i+1].start);
+        end
+      end
+    endfunction
+
+    function bit level_at(bit levels[$], longint unsigned sample);
+      if (sample < probe_first || sample - probe_first >= levels.size()) return 1'b1;
+      return levels[sample-probe_first];
+    endfunction
+
+    // Bit values at bit centres, realigned on every edge
+    function void sample_bits(bit levels[$], longint unsigned start, real period, int unsigned count,
+                              output bit bits[$]);
+      longint unsigned last_edge;
+      longint unsigned at;
+      longint unsigned scan;
+      int unsigned since;
+      last_edge = start;
+      since = 0;
+      scan = start + 1;
+      bits.delete();
+      while (bits.size() < count) begin
+        at = last_edge + longint'($floor((real'(since) + 0.5) * period));
+        while (scan <= at) begin
+          if (level_at(levels, scan) != level_at(levels, scan - 1) &&
+              real'(scan - last_edge) > 0.5 * period) begin
+            last_edge = scan;
+            since = 0;
+            at = last_edge + longint'($floor(0.5 * period));
+          end
+          scan++;
+        end
+        bits.push_back(level_at(levels, at));
+        since++;
+      end
+    endfunction
+
+    function bit [14:0] crc_of(bit bits[$]);
+      bit [15:0] remainder;
+      remainder = '0;
+      foreach (bits[i]) begin
+        remainder = {remainder[14:0], bits[i]};
+        if (remainder[15]) remainder = remainder ^ 16'hC599;
+      end
+      for (int i = 0; i < 15; i++) begin
+        remainder = {remainder[14:0], 1'b0};
+        if (remainder[15]) remainder = remainder ^ 16'hC599;
+      end
+      return remainder[14:0];
+    endfunction
+
+    function void check_can(lvt_can_frame frame, bit levels[$], real period);
+      bit bus_bits[$];
+      bit plain[$];
+      bit body[$];
+      int unsigned run;
+      int unsigned at;
+      int unsigned dlc;
+      int unsigned count;
+      int unsigned total;
+      bit [28:0] id;
+      bit [14:0] crc;
+      if (frame.start + longint'($ceil(real'(frame.bus_bits.size() + 1) * period)) >=
+          probe_first + levels.size())
+        return;
+      probed_frames++;
+      if (level_at(levels, frame.start - 1) != 1'b1 || level_at(levels, frame.start) != 1'b0) begin
+        error($sformatf("CAN probe: no SOF edge at sample %0d", frame.start));
+        return;
+      end
+      sample_bits(levels, frame.start, period, frame.bus_bits.size(), bus_bits);
+      foreach (bus_bits[i]) begin
+        if (bus_bits[i] != frame.bus_bits[i]) begin
+          error($sformatf("CAN probe: bus_bits bit %0d is %0d, frame %s", i, bus_bits[i], frame.describe()));
+          return;
+        end
+      end
+      if (frame.faulty()) return;
+
+      // Destuff up to the last CRC bit and a stuff bit after it
+      run = 0;
+      at = 0;
+      count = 0;
+      total = bus_bits.size();
+      while (at < bus_bits.size()) begin
+        if (run == 5) begin
+          if (bus_bits[at] == bus_bits[at-1]) begin
+            error($sformatf("CAN probe: missing stuff bit at %0d", at));
+            return;
+          end
+          run = 1;
+          at++;
+          if (plain.size() == total) break;
+          continue;
+        end
+        run = (at > 0 && bus_bits[at] == bus_bits[at-1]) ? run + 1 : 1;
+        plain.push_back(bus_bits[at]);
+        at++;
+        if (plain.size() == 19 && !plain[13]) begin
+          dlc = {plain[15], plain[16], plain[17], plain[18]};
+          count = plain[12] ? 0 : ((dlc > 8) ? 8 : dlc);
+          total = 19 + 8 * count + 15;
+        end
+        if (plain.size() == 39 && plain[13]) begin
+          dlc = {plain[35], plain[36], plain[37], plain[38]};
+          count = plain[32] ? 0 : ((dlc > 8) ? 8 : dlc);
+          total = 39 + 8 * count + 15;
+        end
+        if (plain.size() == total && run < 5) break;
+      end
+      id = '0;
+      for (int i = 0; i < 11; i++) id[28-i] = plain[1+i];
+      if (plain[13]) begin
+        for (int i = 0; i < 18; i++) id[17-i] = plain[14+i];
+      end
+      for (int i = 0; i < 15; i++) crc[14-i] = plain[plain.size()-15+i];
+      body = plain[0:plain.size()-16];
+      if (plain[13] != frame.extended || id != (frame.extended ? frame.full_id() : {frame.base_id, 18'b0})
+          || dlc != frame.dlc || crc != crc_of(body)) begin
+        error($sformatf("CAN probe: decoded id 0x%0h dlc %0d crc 0x%0h (computed 0x%0h), frame %s",
+                        id, dlc, crc, crc_of(body), frame.describe()));
+        return;
+      end
+      for (int b = 0; b < int'(count); b++) begin
+        for (int i = 0; i < 8; i++) begin
+          if (body[body.size()-8*count+8*b+i] != frame.data[b][7-i]) begin
+            error($sformatf("CAN probe: data byte %0d differs, frame %s", b, frame.describe()));
+            return;
+          end
+        end
+      end
+      if (!bus_bits[at] || bus_bits[at+1] || !bus_bits[at+2]) begin
+        error($sformatf("CAN probe: delimiters or ACK wrong after bit %0d, frame %s", at,
+                        frame.describe()));
+      end
+    endfunction
+
+    function void check_lin(lvt_lin_frame frame, bit levels[$], lvt_slot_setup setup);
+      longint unsigned rise;
+      longint unsigned edge_at;
+      bit bits[$];
+      bit [7:0] value;
+      bit [7:0] expected;
+      int unsigned index;
+      real period;
+      period = setup.bus_period();
+      if (frame.start + longint'($ceil(real'(frame.bus_bits.size() + 1) * period)) >=
+          probe_first + levels.size())
+        return;
+      probed_frames++;
+      rise = frame.start;
+      while (level_at(levels, rise) == 1'b0 && rise < probe_first + levels.size()) rise++;
+      if (frame.fault != LIN_FRAME_SHORT_BREAK &&
+          real'(rise - frame.start) < real'(LinBreakBits) * setup.period_real()) begin
+        error($sformatf("LIN probe: break of %0d samples, frame %s", rise - frame.start,
+                        frame.describe()));
+        return;
+      end
+      if (frame.fault == LIN_FRAME_SHORT_BREAK || frame.fault == LIN_FRAME_STOP) return;
+
+      // Bytes in UART framing, each found by its start edge
+      edge_at = rise;
+      for (index = 0; index < frame.byte_count(); index++) begin
+        while (level_at(levels, edge_at) == 1'b1) edge_at++;
+        sample_bits(levels, edge_at, period, 10, bits);
+        for (int i = 0; i < 8; i++) value[i] = bits[1+i];
+        expected = frame.byte_at(index);
+        if (bits[0] != 1'b0 || bits[9] != 1'b1 || value != expected) begin
+          error($sformatf("LIN probe: byte %0d is 0x%02h, expected 0x%02h, frame %s", index, value,
+                          expected, frame.describe()));
+          return;
+        end
+        edge_at = edge_at + longint'($floor(9.5 * period));
+      end
+      if (frame.fault == LIN_FRAME_OK) begin
+        if (frame.pid[6] != ^{frame.id[0], frame.id[1], frame.id[2], frame.id[4]} ||
+            frame.pid[7] == ^{frame.id[1], frame.id[3], frame.id[4], frame.id[5]})
+          error($sformatf("LIN probe: parity bits wrong, frame %s", frame.describe()));
+      end
+    endfunction
+
+    // Tokens from SCL and SDA: START or repeated START, STOP, and the SDA
+    // value at each SCL rise
+    function void check_i2c(lvt_i2c_frame frame, bit scl[$], bit sda[$], longint unsigned stop_at);
+      i2c_token_e seen[$];
+      bit open;
+      if (stop_at >= probe_first + sda.size()) return;
+      probed_frames++;
+      open = 0;
+      for (longint unsigned t = frame.start; t < stop_at; t++) begin
+        if (level_at(scl, t) && level_at(scl, t - 1)) begin
+          if (!level_at(sda, t) && level_at(sda, t - 1)) begin
+            seen.push_back(open ? I2C_TOKEN_RESTART : I2C_TOKEN_START);
+            open = 1;
+          end else if (level_at(sda, t) && !level_at(sda, t - 1)) begin
+            seen.push_back(I2C_TOKEN_STOP);
+            open = 0;
+          end
+        end else if (level_at(scl, t) && !level_at(scl, t - 1)) begin
+          if (level_at(sda, t) != level_at(sda, t - 1))
+            error($sformatf("I2C probe: SDA moves with SCL at sample %0d", t));
+          seen.push_back(level_at(sda, t) ? I2C_BIT1 : I2C_BIT0);
+        end
+      end
+
+      // A STOP or repeated START follows an SCL rise that carries no bit
+      for (int i = seen.size() - 1; i > 0; i--) begin
+        if ((seen[i] == I2C_TOKEN_STOP || seen[i] == I2C_TOKEN_RESTART) &&
+            (seen[i-1] == I2C_BIT0 || seen[i-1] == I2C_BIT1))
+          seen.delete(i - 1);
+      end
+      if (seen.size() != frame.tokens.size()) begin
+        error($sformatf("I2C probe: %0d tokens decoded, %0d sent, frame %s", seen.size(),
+                        frame.tokens.size(), frame.describe()));
+        return;
+      end
+      foreach (seen[i]) begin
+        if (seen[i] != frame.tokens[i]) begin
+          error($sformatf("I2C probe: token %0d is %s, sent %s, frame %s", i, seen[i].name(),
+                          frame.tokens[i].name(), frame.describe()));
+          return;
+        end
+      end
+    endfunction
+
+    // RANDOM RUNS
+    // Frames per configuration are capped by a clock budget, so the rare
+    // long-period configuration costs no more than a short one.
+    task random_run(proto_e focus);
+      lvt_config configuration;
+      lvt_bus_gen gen;
+      int unsigned target;
+      int unsigned frames;
+      longint unsigned frame_clocks;
+      longint unsigned start_predicted;
+      bit probe;
+      target = base.plusarg("FRAMES", 1000);
+      probe_limit = base.plusarg("PROBE_FRAMES", 300);
+      start_predicted = env.scoreboard.predicted;
+      while (frames_of(focus) < target) begin
+        configuration = new_config(focus, 1);
+        configuration.finish();
+        frames = configuration.frames;
+        frame_clocks = longint'(frame_bits(focus) * configuration.slots[0].period_real()) / build.spc + 1;
+        if (frames * frame_clocks > 200000) frames = 200000 / frame_clocks + 1;
+        if (frames_of(focus) + frames > target) frames = target - int'(frames_of(focus));
+        probe = probed_frames < probe_limit && configuration.slots[0].period_int < 2000;
+        run_probed(configuration, frames, probe, gen);
+      end
+      $display("METRIC test=%s_random frames_uart=%0d frames_spi=%0d frames_lin=%0d frames_can=%0d frames_i2c=%0d probed=%0d probe_errors=%0d",
+               focus == PROTO_CAN ? "can" : (focus == PROTO_LIN ? "lin" : "i2c"), frames_of(PROTO_UART),
+               frames_of(PROTO_SPI), frames_of(PROTO_LIN), frames_of(PROTO_CAN), frames_of(PROTO_I2C),
+               probed_frames, probe_errors);
+      if (probed_frames == 0) error("no frame went through the waveform check");
+      if (env.scoreboard.predicted == start_predicted)
+        error("the model predicted no record over the whole run");
+    endtask
+
+    function int unsigned frame_bits(proto_e proto);
+      case (proto)
+        PROTO_CAN: return 130;
+        PROTO_LIN: return 140;
+        default: return 20;
+      endcase
+    endfunction
+
+    // CAN DIRECTED TESTS
+
+    // Identifiers whose last bit completes a run of five, so a stuff bit
+    // follows it, in both formats
+    task can_stuff_id();
+      lvt_config configuration;
+      lvt_can_frame trial;
+      lvt_can_id_gen gen;
+      int unsigned glitch_n[NumLines];
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      bit [10:0] standard_id;
+      bit [28:0] extended_id;
+      trial = new();
+      trial.srandom($urandom);
+      for (int format = 0; format < 2; format++) begin
+        do begin
+          void'(trial.randomize());
+          trial.fault = CAN_FRAME_OK;
+          trial.extended = format;
+          trial.build();
+        end while (!trial.stuff[trial.id_last+1]);
+        if (format == 0) standard_id = trial.base_id;
+        else extended_id = trial.full_id();
+      end
+      $display("stuff bit after the identifier: standard 0x%03h, extended 0x%08h", standard_id,
+               extended_id);
+      configuration = quiet_config(PROTO_CAN);
+      configuration.finish();
+      only_comparators(configuration, 4'b0011, 0);
+      configuration.cmp[0][0] = equal(CAN_ID, 32'(standard_id), 32'h7FF, 0);
+      configuration.cmp[0][1] = equal(CAN_ID, 32'(extended_id), 32'h1FFF_FFFF, 1);
+      base.arm_config(configuration);
+      glitch_lines(configuration, glitch_n);
+      gen = new(env.stim, configuration.slots[0], glitch_n);
+      gen.standard_id = standard_id;
+      gen.extended_id = extended_id;
+      start_predicted = env.scoreboard.predicted;
+      start_captured = env.acq.captured;
+      void'(attach(configuration, gen, base.plusarg("FRAMES", 60)));
+      env.run_traffic();
+      expect_records("stuff bit after the identifier", start_predicted, start_captured,
+                     gen.expected);
+    endtask
+
+    // Half the frames break a stuff bit. The stuff error and the EOF of a
+    // clean frame are both events, so every frame gives one record.
+    task can_stuff_error();
+      lvt_config configuration;
+      lvt_can_id_gen gen;
+      int unsigned glitch_n[NumLines];
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      configuration = quiet_config(PROTO_CAN);
+      configuration.finish();
+      only_comparators(configuration, 4'b0011, 0);
+      configuration.cmp[0][0] = equal(CAN_STUFF_ERR, 32'h1, 32'h1);
+      configuration.cmp[0][1] = equal(CAN_EOF, 32'h7F, 32'h7F);
+      base.arm_config(configuration);
+      glitch_lines(configuration, glitch_n);
+      gen = new(env.stim, configuration.slots[0], glitch_n);
+      gen.standard_id = 11'($urandom);
+      gen.extended_id = 29'($urandom);
+      gen.force_fault = 50;
+      start_predicted = env.scoreboard.predicted;
+      start_captured = env.acq.captured;
+      void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
+      env.run_traffic();
+      $display("%0d frames, %0d with a stuff error", gen.frames_sent, gen.stuff_faults);
+      if (gen.stuff_faults == 0) error("no stuff error was sent");
+      expect_records("stuff error mid-frame", start_predicted, start_captured,
+                     gen.stuff_faults + gen.clean);
+    endtask
+
+    // CAN at 8 samples per bit. With the NCO 3% slow and an SJW of 2 the
+    // resync on each recessive-to-dominant edge packs three decisions into
+    // one word of the large build.
+    task can_boundary(bit three);
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      lvt_bus_gen gen;
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      for (int unsigned index = 0; index < base.plusarg("CONFIGS", 4); index++) begin
+        configuration = quiet_config(PROTO_CAN);
+        setup = configuration.slots[0];
+        setup.period_int = 8;
+        setup.period_frac = three ? 61 : 0;
+        setup.sample_int = three ? 4 : pick(3, 6);
+        setup.sample_frac = three ? 31 : pick(0, 255);
+        setup.sjw = three ? 2 : pick(0, 2);
+        setup.jitter = 0;
+        setup.bus_period_fixed = 8.0;
+        configuration.finish();
+        only_comparators(configuration, 4'b0001, 0);
+        configuration.cmp[0][0] = equal(CAN_EOF, 32'h7F, 32'h7F);
+        start_predicted = env.scoreboard.predicted;
+        start_captured = env.acq.captured;
+        boundary_edges = 0;
+        run_probed(configuration, base.plusarg("FRAMES", 40), 1, gen);
+        count_boundary_edges(configuration);
+        expect_records(three ? "CAN three decisions a word" : "CAN two decisions a word",
+                       start_predicted, start_captured, gen.frames_sent);
+      end
+    endtask
+
+    function void count_boundary_edges(lvt_config configuration);
+      bit levels[$];
+      probe_levels(configuration, LineData, levels);
+      for (int i = 1; i < levels.size(); i++) begin
+        if (levels[i] != levels[i-1] && (probe_first + i) % build.spc == 0) boundary_edges++;
+      end
+      $display("edges at position 0: %0d", boundary_edges);
+      if (boundary_edges == 0) error("no bit edge at the word boundary");
+    endfunction
+
+    // Back-to-back frames with the SOF in the second or third intermission
+    // bit, the bus 3% fast or slow, and the sample point at 75%
+    task can_back_to_back();
+      lvt_config configuration;
+      lvt_can_gen gen;
+      int unsigned glitch_n[NumLines];
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      for (int unsigned index = 0; index < 4; index++) begin
+        configuration = quiet_config(PROTO_CAN);
+        configuration.slots[0].mismatch_ppm = index[0] ? MismatchMaxPpm : -MismatchMaxPpm;
+        configuration.slots[0].sample_int = configuration.slots[0].period_int * 3 / 4;
+        configuration.slots[0].sample_frac = 0;
+        configuration.finish();
+        only_comparators(configuration, 4'b0001, 0);
+        configuration.cmp[0][0] = equal(CAN_EOF, 32'h7F, 32'h7F);
+        base.arm_config(configuration);
+        glitch_lines(configuration, glitch_n);
+        gen = new(env.stim, configuration.slots[0], glitch_n);
+        gen.force_intermission = 1 + index[1];
+        start_predicted = env.scoreboard.predicted;
+        start_captured = env.acq.captured;
+        void'(attach(configuration, gen, base.plusarg("FRAMES", 40)));
+        env.run_traffic();
+        expect_records($sformatf("SOF in intermission bit %0d, mismatch %0d ppm",
+                                 gen.force_intermission + 1, configuration.slots[0].mismatch_ppm),
+                       start_predicted, start_captured, gen.frames_sent);
+      end
+    endtask
+
+    // Identifier comparators of both formats against frames of both
+    // formats, including the other format with the same identifier bits
+    task can_id_format();
+      lvt_config configuration;
+      lvt_can_id_gen gen;
+      int unsigned glitch_n[NumLines];
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      configuration = quiet_config(PROTO_CAN);
+      configuration.finish();
+      only_comparators(configuration, 4'b0011, 0);
+      glitch_lines(configuration, glitch_n);
+      gen = new(env.stim, configuration.slots[0], glitch_n);
+      gen.standard_id = 11'($urandom);
+      gen.extended_id = 29'($urandom);
+      gen.cross_percent = 40;
+      configuration.cmp[0][0] = equal(CAN_ID, 32'(gen.standard_id), 32'h7FF, 0);
+      configuration.cmp[0][1] = equal(CAN_ID, 32'(gen.extended_id), 32'h1FFF_FFFF, 1);
+      base.arm_config(configuration);
+      start_predicted = env.scoreboard.predicted;
+      start_captured = env.acq.captured;
+      void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
+      env.run_traffic();
+      expect_records("CAN identifier formats", start_predicted, start_captured, gen.expected);
+    endtask
+
+    // I2C DIRECTED TESTS
+
+    task i2c_restart_address();
+      lvt_config configuration;
+      lvt_i2c_cut_gen gen;
+      int unsigned glitch_n[NumLines];
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      configuration = quiet_config(PROTO_I2C);
+      configuration.finish();
+      only_comparators(configuration, 4'b0001, 0);
+      glitch_lines(configuration, glitch_n);
+      gen = new(env.stim, configuration.slots[0], glitch_n);
+      do gen.target = 7'($urandom); while (gen.target[6:2] == I2cTenPrefix);
+      gen.cut_percent = 50;
+      configuration.cmp[0][0] = equal(I2C_ADDR, 32'(gen.target), 32'h7F, 0);
+      base.arm_config(configuration);
+      start_predicted = env.scoreboard.predicted;
+      start_captured = env.acq.captured;
+      void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
+      env.run_traffic();
+      $display("%0d transfers, %0d cut inside the address", gen.frames_sent, gen.cuts);
+      expect_records("repeated START inside an address match", start_predicted, start_captured,
+                     gen.expected);
+    endtask
+
+    task i2c_address_format();
+      lvt_config configuration;
+      lvt_i2c_target_gen gen;
+      int unsigned glitch_n[NumLines];
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      configuration = quiet_config(PROTO_I2C);
+      configuration.finish();
+      only_comparators(configuration, 4'b0011, 0);
+      glitch_lines(configuration, glitch_n);
+      gen = new(env.stim, configuration.slots[0], glitch_n);
+      do gen.short_target = 7'($urandom); while (gen.short_target[6:2] == I2cTenPrefix);
+      gen.long_target = 10'($urandom);
+      gen.target_percent = 60;
+      configuration.cmp[0][0] = equal(I2C_ADDR, 32'(gen.short_target), 32'h7F, 0);
+      configuration.cmp[0][1] = equal(I2C_ADDR, 32'(gen.long_target), 32'h3FF, 1);
+      base.arm_config(configuration);
+      start_predicted = env.scoreboard.predicted;
+      start_captured = env.acq.captured;
+      void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
+      env.run_traffic();
+      expect_records("I2C address formats", start_predicted, start_captured, gen.expected);
+    endtask
+
+    // MULTI-BYTE AND PATTERNS
+    // Data byte 0 == X AND data byte 1 == Y on one slot. Half the frames
+    // carry each byte of the pattern, so a quarter carry both.
+    task and_pattern(proto_e proto);
+      lvt_config configuration;
+      lvt_bus_gen gen;
+      int unsigned glitch_n[NumLines];
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      longint unsigned expected;
+      field_id_e field;
+      bit [31:0] mask;
+      bit [7:0] first;
+      bit [7:0] second;
+      configuration = quiet_config(proto);
+      configuration.slots[0].pattern_percent = 50;
+      configuration.slots[0].pattern[0] = 8'($urandom);
+      configuration.slots[0].pattern[1] = 8'($urandom);
+      if (proto == PROTO_SPI) configuration.slots[0].word_bits = pick(8, 16);
+      configuration.finish();
+      only_comparators(configuration, 4'b0011, 1);
+      case (proto)
+        PROTO_CAN: field = CAN_DATA;
+        PROTO_LIN: field = LIN_DATA;
+        PROTO_SPI: field = SPI_WORD;
+        default: field = I2C_DATA;
+      endcase
+      mask = (proto == PROTO_SPI) ? configuration.slots[0].width_mask() : 32'hFF;
+      configuration.cmp[0][0] = equal(field, 32'(configuration.slots[0].pattern[0]) & mask, mask, 0, 0);
+      configuration.cmp[0][1] = equal(field, 32'(configuration.slots[0].pattern[1]) & mask, mask, 0, 1);
+      base.arm_config(configuration);
+      glitch_lines(configuration, glitch_n);
+      if (proto == PROTO_SPI) begin
+        lvt_spi_pair_gen spi;
+        spi = new(env.stim, configuration.slots[0], glitch_n);
+        gen = spi;
+      end else begin
+        gen = new_bus_gen(env.stim, configuration.slots[0], glitch_n);
+        void'(keep(gen));
+      end
+      start_predicted = env.scoreboard.predicted;
+      start_captured = env.acq.captured;
+      void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
+      env.run_traffic();
+      expected = pattern_count(gen, configuration.slots[0].pattern[0],
+                               configuration.slots[0].pattern[1]);
+      expect_records($sformatf("%s data 0 AND data 1", proto.name()), start_predicted,
+                     start_captured, expected);
+    endtask
+
+    function longint unsigned pattern_count(lvt_bus_gen gen, bit [7:0] first, bit [7:0] second);
+      lvt_can_gen can;
+      lvt_lin_gen lin;
+      lvt_i2c_gen i2c;
+      lvt_spi_pair_gen spi;
+      bit [7:0] byte0;
+      bit [7:0] byte1;
+      longint unsigned count;
+      count = 0;
+      if ($cast(spi, gen)) return spi.expected;
+      if ($cast(can, gen)) begin
+        foreach (can.log[i]) begin
+          if (!can.log[i].faulty() && can.log[i].data.size() >= 2 &&
+              can.log[i].data[0] == first && can.log[i].data[1] == second)
+            count++;
+        end
+      end
+      if ($cast(lin, gen)) begin
+        foreach (lin.log[i]) begin
+          if (!lin.log[i].faulty() && lin.log[i].data[0] == first && lin.log[i].data[1] == second)
+            count++;
+        end
+      end
+      if ($cast(i2c, gen)) begin
+        foreach (i2c.log[i]) begin
+          if (i2c.log[i].data_pair(byte0, byte1) && byte0 == first && byte1 == second) count++;
+        end
+      end
+      return count;
+    endfunction
+
+    // DISPATCH
+    task run(string name, output bit found);
+      found = 1;
+      case (name)
+        "can_random": random_run(PROTO_CAN);
+        "lin_random": random_run(PROTO_LIN);
+        "i2c_random": random_run(PROTO_I2C);
+        "can_stuff_id": can_stuff_id();
+        "can_stuff_error": can_stuff_error();
+        "can_boundary_two": can_boundary(0);
+        "can_boundary_three": can_boundary(1);
+        "can_back_to_back": can_back_to_back();
+        "can_id_format": can_id_format();
+        "i2c_restart_address": i2c_restart_address();
+        "i2c_address_format": i2c_address_format();
+        "can_and": and_pattern(PROTO_CAN);
+        "lin_and": and_pattern(PROTO_LIN);
+        "spi_and": and_pattern(PROTO_SPI);
+        "i2c_and": and_pattern(PROTO_I2C);
+        default: found = 0;
+      endcase
+    endtask
+  endclass
