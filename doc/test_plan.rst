@@ -65,7 +65,35 @@ holdoff_gap            holdoff of SPC samples with back-to-back frames at the mi
                        each protocol, no qualifying frame missed
 wide_limits            counter limit 2^24 and window 2^40-1, no early hit and the in-window
                        branch taken
+can_random             5,000 CAN 2.0A/B frames with stuff, CRC, form and ACK errors, overload
+                       flags, SOF in the second or third intermission bit, ±3% mismatch and
+                       jitter, the other slots on any protocol
+lin_random             5,000 LIN frames with breaks of 13 to 20 bits and short ones, bad sync,
+                       wrong parity, classic and enhanced checksums right or wrong, stop bits low
+i2c_random             5,000 I2C transfers with 7-bit and 10-bit addresses, the 10-bit read
+                       after a repeated START, ACK and NACK, cuts by STOP or repeated START
+                       inside a byte, SCL from the 8-sample minimum and faster
+can_stuff_id           a stuff bit right after the last identifier bit, both formats
+can_stuff_error        a stuff error mid-frame, and the next frame decoded
+can_boundary_two       CAN at 8 samples per bit, bit edges at the 15/0 word boundary
+can_boundary_three     CAN at 8 samples per bit with the NCO 3% slow and an SJW resync on each
+                       recessive-to-dominant edge, three decisions in one word
+can_back_to_back       back-to-back frames at +3% and -3% with the SOF in the second and third
+                       intermission bits, no frame missed
+can_id_format          identifier comparators of both formats against standard and extended
+                       frames with the same identifier bits
+i2c_restart_address    a repeated START inside a matching 7-bit address gives no decision
+i2c_address_format     7-bit and 10-bit address comparators against both kinds of transfer
+can_and, lin_and,      data byte (SPI word) 0 == X AND 1 == Y on one slot
+spi_and, i2c_and
 =====================  ========================================================================
+
+The protocol tests count the records that the frames sent must give and
+compare the count with both the model and the design. The random runs also
+decode up to 300 frames of the focus slot at periods under 200 samples from
+the sampled lines, with a decoder of their own, and compare them with the
+frames the generator meant to send. A run fails when that check sees no frame or the model predicts no
+record. Every run prints its frame count per protocol on a ``METRIC`` line.
 
 Every run prints its record latency, timestamp error and re-arm lateness on
 a ``METRIC`` line. ``dv/tests/tests_long.list`` (``make test-long``) has more
@@ -111,11 +139,6 @@ need are not built.
 
 - I2C: a STOP after an acknowledged byte and a repeated START must not create
   a data bit, so an in-range comparator on data bytes never fires on them.
-- I2C: a repeated START inside an address match yields no decision.
-- CAN: a stuff bit right after the last identifier bit, a stuff error mid-frame,
-  back-to-back frames at +3% and -3% with the start of frame in the second and
-  third intermission bits, and a frame right after an error.
-- Multi-byte AND patterns for CAN, LIN and I2C at the top level.
 - Self-test signatures against the model for several seeds and lengths, a
   session started after traffic has left state behind, and a session with
   input bubbles.

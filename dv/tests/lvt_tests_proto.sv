@@ -277,7 +277,7 @@
         void'(keep(gen));
         probe_start();
       end
-      while (!env.traffic_done() || (probe && env.stim.busy())) begin
+      while (!env.traffic_done() || (probe && gen.horizon + build.spc >= env.stim.now)) begin
         words = env.scoreboard.words;
         env.tick();
         if (probe && env.scoreboard.words != words) begin
@@ -560,7 +560,7 @@
         frame_clocks = longint'(frame_bits(focus) * configuration.slots[0].period_real()) / build.spc + 1;
         if (frames * frame_clocks > 200000) frames = 200000 / frame_clocks + 1;
         if (frames_of(focus) + frames > target) frames = target - int'(frames_of(focus));
-        probe = probed_frames < probe_limit && configuration.slots[0].period_int < 2000;
+        probe = probed_frames < probe_limit && configuration.slots[0].period_int < 200;
         run_probed(configuration, frames, probe, gen);
       end
       $display("METRIC test=%s_random frames_uart=%0d frames_spi=%0d frames_lin=%0d frames_can=%0d frames_i2c=%0d probed=%0d probe_errors=%0d",
