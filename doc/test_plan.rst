@@ -92,8 +92,9 @@ The protocol tests count the records that the frames sent must give and
 compare the count with both the model and the design. The random runs also
 decode up to 300 frames of the focus slot at periods under 200 samples from
 the sampled lines, with a decoder of their own, and compare them with the
-frames the generator meant to send. A run fails when that check sees no frame or the model predicts no
-record. Every run prints its frame count per protocol on a ``METRIC`` line.
+frames the generator meant to send. A run fails when that check sees no
+frame or no record comes from the slot under test. Every run prints its
+frame count per protocol on a ``METRIC`` line.
 
 Every run prints its record latency, timestamp error and re-arm lateness on
 a ``METRIC`` line. ``dv/tests/tests_long.list`` (``make test-long``) has more

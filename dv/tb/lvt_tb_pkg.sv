@@ -300,7 +300,7 @@ package lvt_tb_pkg;
 
     constraint c_proto {
       proto inside {PROTO_OFF, PROTO_UART, PROTO_LIN, PROTO_CAN, PROTO_SPI, PROTO_I2C};
-      !mix_all -> proto inside {PROTO_OFF, PROTO_UART, PROTO_SPI};
+      (!mix_all && !first) -> proto inside {PROTO_OFF, PROTO_UART, PROTO_SPI};
       first -> proto == focus;
       traffic_roll < 7;
       first -> traffic_roll != 0;

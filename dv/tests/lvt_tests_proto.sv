@@ -120,7 +120,9 @@
     longint unsigned probed_frames;
     longint unsigned probe_errors;
     longint unsigned boundary_edges;
+    longint unsigned focus_records;
     bit probe_raw[NumLines][$];
+    bit probe_level[NumLines][$];  // members, since a queue argument is copied on every call
     longint unsigned probe_first;
 
     function new(lvt_tests base);
@@ -245,27 +247,28 @@
     endfunction
 
     // Filtered, inverted line levels, indexed from probe_first
-    function void probe_levels(lvt_config configuration, int unsigned line, output bit levels[$]);
+    function void probe_levels(lvt_config configuration, int unsigned line);
       int unsigned n;
       bit level;
       bit steady;
       n = glitch_of(configuration, line);
       level = 1'b0;
-      levels.delete();
+      probe_level[line].delete();
       for (int i = 0; i < probe_raw[line].size(); i++) begin
         steady = 1;
         for (int j = 1; j < int'(n) && i + j < probe_raw[line].size(); j++) begin
           if (probe_raw[line][i+j] != probe_raw[line][i]) steady = 0;
         end
         if (steady || n < 2) level = probe_raw[line][i];
-        levels.push_back(level);
+        probe_level[line].push_back(level ^ configuration.slots[0].invert_of(line));
       end
-      foreach (levels[i]) levels[i] = levels[i] ^ configuration.slots[0].invert_of(line);
     endfunction
 
     task run_probed(lvt_config configuration, int unsigned frames, bit probe,
                     output lvt_bus_gen gen);
       longint unsigned words;
+      longint unsigned captured;
+      captured = env.acq.captured;
       env.settle(configuration);
       env.write_config(configuration, 0);
       env.arm();
@@ -287,7 +290,29 @@
       end
       env.run_traffic();
       if (probe) check_waveforms(configuration, gen);
+      focus_records += focus_count(configuration.slots[0].proto, captured);
     endtask
+
+    // Records of the design from slot 0 with a field of its protocol, among
+    // those captured since the given count. The scoreboard has matched each
+    // of them with the model.
+    function longint unsigned focus_count(proto_e proto, longint unsigned since);
+      longint unsigned count;
+      int unsigned field;
+      count = 0;
+      for (int i = env.acq.entries.size() - 1; i >= 0; i--) begin
+        if (env.acq.captured - longint'(env.acq.entries.size() - i) < since) break;
+        if (env.acq.entries[i].record.source != 0) continue;
+        field = env.acq.entries[i].record.field;
+        case (proto)
+          PROTO_CAN: if (field >= CAN_SOF && field <= CAN_SRR) count++;
+          PROTO_LIN: if (field >= LIN_BREAK && field <= LIN_FRAME_ERR) count++;
+          PROTO_I2C: if ((field >= I2C_START && field <= I2C_DATA) || field == BITRATE_ERR) count++;
+          default: count++;
+        endcase
+      end
+      return count;
+    endfunction
 
     function bit keep(lvt_bus_gen gen);
       lvt_can_gen can;
@@ -300,32 +325,80 @@
       return 1;
     endfunction
 
+    // Line levels as VCD, one 1 ps tick per sample, and the frames sent,
+    // for a cross-check with sigrok-cli's decoders
+    function void write_vcd(lvt_config configuration, lvt_bus_gen gen);
+      string path;
+      int file;
+      lvt_can_gen can;
+      lvt_lin_gen lin;
+      lvt_i2c_gen i2c;
+      if (!$value$plusargs("PROBE_VCD=%s", path)) return;
+      file = $fopen({path, ".vcd"}, "w");
+      if (file == 0) $fatal(1, "cannot write %s.vcd", path);
+      $fwrite(file, "$timescale 1 ps $end\n$scope module probe $end\n");
+      $fwrite(file, "$var wire 1 ! scl $end\n$var wire 1 \" data $end\n");
+      $fwrite(file, "$upscope $end\n$enddefinitions $end\n");
+      foreach (probe_level[LineData][n]) begin
+        if (n != 0 && level_at(LineData, probe_first + n) == level_at(LineData, probe_first + n - 1) &&
+            level_at(LineClock, probe_first + n) == level_at(LineClock, probe_first + n - 1))
+          continue;
+        $fwrite(file, "#%0d\n%0d!\n%0d\"\n", n, level_at(LineClock, probe_first + n),
+                level_at(LineData, probe_first + n));
+      end
+      $fwrite(file, "#%0d\n", probe_level[LineData].size());
+      $fclose(file);
+      file = $fopen({path, ".txt"}, "w");
+      $fwrite(file, "bus period %f, first sample %0d\n", configuration.slots[0].bus_period(),
+              probe_first);
+      if ($cast(can, gen)) begin
+        foreach (can.log[i]) begin
+          $fwrite(file, "%0d %s data", can.log[i].start - probe_first, can.log[i].describe());
+          foreach (can.log[i].data[b]) $fwrite(file, " %02h", can.log[i].data[b]);
+          $fwrite(file, " crc %04h\n", can.log[i].crc);
+        end
+      end else if ($cast(lin, gen)) begin
+        foreach (lin.log[i]) begin
+          $fwrite(file, "%0d %s data", lin.log[i].start - probe_first, lin.log[i].describe());
+          foreach (lin.log[i].data[b]) $fwrite(file, " %02h", lin.log[i].data[b]);
+          $fwrite(file, "\n");
+        end
+      end else if ($cast(i2c, gen)) begin
+        foreach (i2c.log[i]) begin
+          $fwrite(file, "%0d %s data", i2c.log[i].start - probe_first, i2c.log[i].describe());
+          foreach (i2c.log[i].data[b]) $fwrite(file, " %02h", i2c.log[i].data[b]);
+          $fwrite(file, "\n");
+        end
+      end
+      $fclose(file);
+    endfunction
+
     function void check_waveforms(lvt_config configuration, lvt_bus_gen gen);
       lvt_can_gen can;
       lvt_lin_gen lin;
       lvt_i2c_gen i2c;
-      bit data[$];
-      bit clock[$];
-      probe_levels(configuration, LineData, data);
+      probe_levels(configuration, LineData);
+      probe_level[LineClock].delete();
+      if (configuration.slots[0].proto == PROTO_I2C) probe_levels(configuration, LineClock);
+      if (probed_frames == 0) write_vcd(configuration, gen);
       if ($cast(can, gen)) begin
-        foreach (can.log[i]) check_can(can.log[i], data, configuration.slots[0].bus_period());
+        foreach (can.log[i]) check_can(can.log[i], configuration.slots[0].bus_period());
       end else if ($cast(lin, gen)) begin
-        foreach (lin.log[i]) check_lin(lin.log[i], data, configuration.slots[0]);
+        foreach (lin.log[i]) check_lin(lin.log[i], configuration.slots[0]);
       end else if ($cast(i2c, gen)) begin
-        probe_levels(configuration, LineClock, clock);
         foreach (i2c.log[i]) begin
-          if (i + 1 < i2c.log.size()) check_i2c(i2c.log[i], clock, data, i2c.log[i+1].start);
+          if (i + 1 < i2c.log.size()) check_i2c(i2c.log[i], i2c.log[i+1].start);
         end
       end
     endfunction
 
-    function bit level_at(bit levels[$], longint unsigned sample);
-      if (sample < probe_first || sample - probe_first >= levels.size()) return 1'b1;
-      return levels[sample-probe_first];
+    function bit level_at(int unsigned line, longint unsigned sample);
+      if (sample < probe_first || sample - probe_first >= probe_level[line].size()) return 1'b1;
+      return probe_level[line][sample-probe_first];
     endfunction
 
     // Bit values at bit centres, realigned on every edge
-    function void sample_bits(bit levels[$], longint unsigned start, real period, int unsigned count,
+    function void sample_bits(longint unsigned start, real period, int unsigned count,
                               output bit bits[$]);
       longint unsigned last_edge;
       longint unsigned at;
@@ -338,7 +411,7 @@
       while (bits.size() < count) begin
         at = last_edge + longint'($floor((real'(since) + 0.5) * period));
         while (scan <= at) begin
-          if (level_at(levels, scan) != level_at(levels, scan - 1) &&
+          if (level_at(LineData, scan) != level_at(LineData, scan - 1) &&
               real'(scan - last_edge) > 0.5 * period) begin
             last_edge = scan;
             since = 0;
@@ -346,7 +419,7 @@
           end
           scan++;
         end
-        bits.push_back(level_at(levels, at));
+        bits.push_back(level_at(LineData, at));
         since++;
       end
     endfunction
@@ -365,7 +438,7 @@
       return remainder[14:0];
     endfunction
 
-    function void check_can(lvt_can_frame frame, bit levels[$], real period);
+    function void check_can(lvt_can_frame frame, real period);
       bit bus_bits[$];
       bit plain[$];
       bit body[$];
@@ -377,14 +450,14 @@
       bit [28:0] id;
       bit [14:0] crc;
       if (frame.start + longint'($ceil(real'(frame.bus_bits.size() + 1) * period)) >=
-          probe_first + levels.size())
+          probe_first + probe_level[LineData].size())
         return;
       probed_frames++;
-      if (level_at(levels, frame.start - 1) != 1'b1 || level_at(levels, frame.start) != 1'b0) begin
+      if (level_at(LineData, frame.start - 1) != 1'b1 || level_at(LineData, frame.start) != 1'b0) begin
         error($sformatf("CAN probe: no SOF edge at sample %0d", frame.start));
         return;
       end
-      sample_bits(levels, frame.start, period, frame.bus_bits.size(), bus_bits);
+      sample_bits(frame.start, period, frame.bus_bits.size(), bus_bits);
       foreach (bus_bits[i]) begin
         if (bus_bits[i] != frame.bus_bits[i]) begin
           error($sformatf("CAN probe: bus_bits bit %0d is %0d, frame %s", i, bus_bits[i], frame.describe()));
@@ -451,7 +524,7 @@
       end
     endfunction
 
-    function void check_lin(lvt_lin_frame frame, bit levels[$], lvt_slot_setup setup);
+    function void check_lin(lvt_lin_frame frame, lvt_slot_setup setup);
       longint unsigned rise;
       longint unsigned edge_at;
       bit bits[$];
@@ -461,11 +534,11 @@
       real period;
       period = setup.bus_period();
       if (frame.start + longint'($ceil(real'(frame.bus_bits.size() + 1) * period)) >=
-          probe_first + levels.size())
+          probe_first + probe_level[LineData].size())
         return;
       probed_frames++;
       rise = frame.start;
-      while (level_at(levels, rise) == 1'b0 && rise < probe_first + levels.size()) rise++;
+      while (level_at(LineData, rise) == 1'b0 && rise < probe_first + probe_level[LineData].size()) rise++;
       if (frame.fault != LIN_FRAME_SHORT_BREAK &&
           real'(rise - frame.start) < real'(LinBreakBits) * setup.period_real()) begin
         error($sformatf("LIN probe: break of %0d samples, frame %s", rise - frame.start,
@@ -477,8 +550,8 @@
       // Bytes in UART framing, each found by its start edge
       edge_at = rise;
       for (index = 0; index < frame.byte_count(); index++) begin
-        while (level_at(levels, edge_at) == 1'b1) edge_at++;
-        sample_bits(levels, edge_at, period, 10, bits);
+        while (level_at(LineData, edge_at) == 1'b1) edge_at++;
+        sample_bits(edge_at, period, 10, bits);
         for (int i = 0; i < 8; i++) value[i] = bits[1+i];
         expected = frame.byte_at(index);
         if (bits[0] != 1'b0 || bits[9] != 1'b1 || value != expected) begin
@@ -497,25 +570,25 @@
 
     // Tokens from SCL and SDA: START or repeated START, STOP, and the SDA
     // value at each SCL rise
-    function void check_i2c(lvt_i2c_frame frame, bit scl[$], bit sda[$], longint unsigned stop_at);
+    function void check_i2c(lvt_i2c_frame frame, longint unsigned stop_at);
       i2c_token_e seen[$];
       bit open;
-      if (stop_at >= probe_first + sda.size()) return;
+      if (stop_at >= probe_first + probe_level[LineData].size()) return;
       probed_frames++;
       open = 0;
       for (longint unsigned t = frame.start; t < stop_at; t++) begin
-        if (level_at(scl, t) && level_at(scl, t - 1)) begin
-          if (!level_at(sda, t) && level_at(sda, t - 1)) begin
+        if (level_at(LineClock, t) && level_at(LineClock, t - 1)) begin
+          if (!level_at(LineData, t) && level_at(LineData, t - 1)) begin
             seen.push_back(open ? I2C_TOKEN_RESTART : I2C_TOKEN_START);
             open = 1;
-          end else if (level_at(sda, t) && !level_at(sda, t - 1)) begin
+          end else if (level_at(LineData, t) && !level_at(LineData, t - 1)) begin
             seen.push_back(I2C_TOKEN_STOP);
             open = 0;
           end
-        end else if (level_at(scl, t) && !level_at(scl, t - 1)) begin
-          if (level_at(sda, t) != level_at(sda, t - 1))
+        end else if (level_at(LineClock, t) && !level_at(LineClock, t - 1)) begin
+          if (level_at(LineData, t) != level_at(LineData, t - 1))
             error($sformatf("I2C probe: SDA moves with SCL at sample %0d", t));
-          seen.push_back(level_at(sda, t) ? I2C_BIT1 : I2C_BIT0);
+          seen.push_back(level_at(LineData, t) ? I2C_BIT1 : I2C_BIT0);
         end
       end
 
@@ -548,11 +621,9 @@
       int unsigned target;
       int unsigned frames;
       longint unsigned frame_clocks;
-      longint unsigned start_predicted;
       bit probe;
       target = base.plusarg("FRAMES", 1000);
       probe_limit = base.plusarg("PROBE_FRAMES", 300);
-      start_predicted = env.scoreboard.predicted;
       while (frames_of(focus) < target) begin
         configuration = new_config(focus, 1);
         configuration.finish();
@@ -563,13 +634,12 @@
         probe = probed_frames < probe_limit && configuration.slots[0].period_int < 200;
         run_probed(configuration, frames, probe, gen);
       end
-      $display("METRIC test=%s_random frames_uart=%0d frames_spi=%0d frames_lin=%0d frames_can=%0d frames_i2c=%0d probed=%0d probe_errors=%0d",
+      $display("METRIC test=%s_random frames_uart=%0d frames_spi=%0d frames_lin=%0d frames_can=%0d frames_i2c=%0d probed=%0d probe_errors=%0d focus_records=%0d",
                focus == PROTO_CAN ? "can" : (focus == PROTO_LIN ? "lin" : "i2c"), frames_of(PROTO_UART),
                frames_of(PROTO_SPI), frames_of(PROTO_LIN), frames_of(PROTO_CAN), frames_of(PROTO_I2C),
-               probed_frames, probe_errors);
+               probed_frames, probe_errors, focus_records);
       if (probed_frames == 0) error("no frame went through the waveform check");
-      if (env.scoreboard.predicted == start_predicted)
-        error("the model predicted no record over the whole run");
+      if (focus_records == 0) error("no record came from the slot under test");
     endtask
 
     function int unsigned frame_bits(proto_e proto);
@@ -687,10 +757,10 @@
     endtask
 
     function void count_boundary_edges(lvt_config configuration);
-      bit levels[$];
-      probe_levels(configuration, LineData, levels);
-      for (int i = 1; i < levels.size(); i++) begin
-        if (levels[i] != levels[i-1] && (probe_first + i) % build.spc == 0) boundary_edges++;
+      probe_levels(configuration, LineData);
+      for (int i = 1; i < probe_level[LineData].size(); i++) begin
+        if (probe_level[LineData][i] != probe_level[LineData][i-1] && (probe_first + i) % build.spc == 0)
+          boundary_edges++;
       end
       $display("edges at position 0: %0d", boundary_edges);
       if (boundary_edges == 0) error("no bit edge at the word boundary");
