@@ -369,6 +369,12 @@ package lvt_tb_pkg;
       if (period_int < 16) jitter = 0;
       half_max = half_min + half_span;
       if (half_max > 60) half_max = 60;
+
+      // An I2C slot takes the long bands of the period draw as SCL half periods
+      if (proto == PROTO_I2C && band_roll >= 95) begin
+        half_min = period_int / 2;
+        half_max = half_min + half_span;
+      end
       error_percent = (error_roll < 2) ? 0 : error_level;
       drop_percent  = (drop_roll == 0) ? 0 : drop_level;
     endfunction
