@@ -63,14 +63,18 @@
     endfunction
 
     function void post_randomize();
-      int unsigned fill;
-      fill = fill_seed;
-      fault = (fault_roll % 100 < error_percent) ? can_fault_e'(1 + fault_pick) : CAN_FRAME_OK;
+      fault  = (fault_roll % 100 < error_percent) ? can_fault_e'(1 + fault_pick) : CAN_FRAME_OK;
       remote = remote_roll == 0;
       if (dlc_roll < 9) dlc = 4'(dlc % 9);
       intermission = (gap_roll < 12) ? CanIntermission : 1 + gap_roll % 2;
       idle_bits = (idle_roll < 40) ? 0 : ((idle_roll < 56) ? 1 + idle_roll % 4 : idle_roll - 23);
       overload = overload_roll == 0;
+      fill_payload();
+    endfunction
+
+    function void fill_payload();
+      int unsigned fill;
+      fill = fill_seed;
       data = new[data_bytes()];
       foreach (data[i]) begin
         fill = fill * 1103515245 + 12345;
@@ -206,7 +210,7 @@
       // overload flag starts on the seventh EOF bit.
       if (overload && fault == CAN_FRAME_OK) begin
         intermission = CanIntermission;
-        bus_bits[$] = 1'b0;
+        bus_bits[$]  = 1'b0;
         push_run(1'b0, CanErrorFlag - 1);
         push_run(1'b1, CanErrorDelimiter);
         push_run(1'b1, CanIntermission);
@@ -248,6 +252,8 @@
     lvt_can_frame log[$];
     bit keep_frames;
     int unsigned force_intermission;  // 1 or 2 puts every SOF inside the intermission
+    bit plain_frames;  // clean frames, DLC up to 8, full intermission
+
 
     function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
       super.new(stim, setup, glitch_n);
@@ -269,6 +275,15 @@
 
     virtual function void next_frame();
       if (frame.randomize() == 0) $fatal(1, "CAN frame draw failed");
+      // sigrok-cli's CAN decoder loses its place after a DLC above 8, an
+      // error frame or a short intermission, so its cross-check uses these.
+      if (plain_frames) begin
+        frame.fault = CAN_FRAME_OK;
+        frame.overload = 0;
+        frame.intermission = CanIntermission;
+        frame.dlc = 4'(frame.dlc % 9);
+        frame.fill_payload();
+      end
       if (force_intermission != 0 && !frame.faulty()) begin
         frame.overload = 0;
         frame.intermission = force_intermission;

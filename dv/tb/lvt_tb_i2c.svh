@@ -198,7 +198,7 @@
       int unsigned low;
       int unsigned high;
       next_frame();
-      low  = (frame.kind == I2C_FAST) ? frame.fast_half : frame.scl_low;
+      low = (frame.kind == I2C_FAST) ? frame.fast_half : frame.scl_low;
       high = (frame.kind == I2C_FAST) ? frame.fast_half : frame.scl_high;
       frame.start = horizon;
       now = horizon;

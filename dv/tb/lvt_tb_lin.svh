@@ -78,7 +78,7 @@
       delimiter_bits = 1 + delimiter_extra;
       response_space = (space_roll < 10) ? 0 : space_roll - 7;
       idle_bits = (idle_roll < 24) ? 0 : ((idle_roll < 48) ? idle_roll % 8 + 1 : idle_roll - 24);
-      pid  = protect(id);
+      pid = protect(id);
       sync = LinSync;
       if (fault == LIN_FRAME_SYNC) sync = (bad_sync == LinSync) ? 8'h54 : bad_sync;
       data = new[length_of(id)];

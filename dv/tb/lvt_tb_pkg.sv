@@ -1518,7 +1518,7 @@ package lvt_tb_pkg;
       int jitter;
 
       if (frame.randomize() == 0) $fatal(1, "UART frame draw failed");
-      bits = frame.bits;
+      bits   = frame.bits;
 
       period = setup.bus_period();
       start  = horizon;
@@ -1573,11 +1573,11 @@ package lvt_tb_pkg;
 
     function void post_randomize();
       int unsigned fill;
-      fast  = fast_roll % 100 < setup.error_percent / 4;
+      fast = fast_roll % 100 < setup.error_percent / 4;
       half  = fast ? 2 + fast_pick : setup.half_min + half_roll % (setup.half_max - setup.half_min + 1);
       words = 1 + words_pick;
-      bits  = words * setup.word_bits;
-      drop  = drop_roll % 100 < setup.drop_percent;
+      bits = words * setup.word_bits;
+      drop = drop_roll % 100 < setup.drop_percent;
       if (drop) bits = bits - (1 + cut_roll % (setup.word_bits - 1));
       trailing = (drop && trailing_roll[0]) ? 1 + trailing_roll[2:1] % 3 : 0;
       values = new[words];

@@ -23,8 +23,8 @@
       swapped = (frame.fill_seed[15:9] % 100) < cross_percent;
       if (frame.fill_seed[0]) begin
         frame.extended = 0;
-        frame.base_id = swapped ? extended_id[28:18] : standard_id;
-        frame.ext_id = '0;
+        frame.base_id  = swapped ? extended_id[28:18] : standard_id;
+        frame.ext_id   = '0;
       end else begin
         frame.extended = 1;
         {frame.base_id, frame.ext_id} = swapped ? {standard_id, 18'(frame.fill_seed[31:14])} : extended_id;
@@ -159,8 +159,8 @@
       lvt_config configuration;
       configuration = new_config(focus, 0);
       for (int unsigned s = 1; s < MaxSlots; s++) configuration.slots[s].proto = PROTO_OFF;
-      configuration.slots[0].error_percent = 0;
-      configuration.slots[0].drop_percent = 0;
+      configuration.slots[0].error_percent  = 0;
+      configuration.slots[0].drop_percent   = 0;
       configuration.slots[0].glitch_percent = 0;
       if (configuration.slots[0].period_int > 64) begin
         configuration.slots[0].period_int = pick(8, 64);
@@ -203,7 +203,13 @@
       return configuration.glitch[configuration.slots[0].channel[line]];
     endfunction
 
+    // A generator made before the commit starts its frames after it
     function lvt_bus_gen attach(lvt_config configuration, lvt_bus_gen gen, int unsigned frames);
+      if (gen.horizon < env.stim.now) gen.horizon = env.stim.now;
+      for (int l = 0; l < NumLines; l++) begin
+        if (env.stim.last_time(gen.setup.channel[l]) >= gen.horizon)
+          gen.horizon = env.stim.last_time(gen.setup.channel[l]) + 1;
+      end
       gen.frames_left = frames;
       env.gens.push_back(gen);
       return gen;
@@ -224,8 +230,13 @@
       $display("%s: %0d records expected, %0d predicted by the model, %0d driven", what, expected,
                predicted, captured);
       if (predicted != expected || captured != expected) begin
-        error($sformatf("%s: %0d records expected from the frames sent, model %0d, design %0d", what,
-                        expected, predicted, captured));
+        error($sformatf(
+              "%s: %0d records expected from the frames sent, model %0d, design %0d",
+              what,
+              expected,
+              predicted,
+              captured
+              ));
       end
     endtask
 
@@ -242,7 +253,8 @@
       int unsigned channel;
       for (int l = 0; l < NumLines; l++) begin
         channel = configuration.slots[0].channel[l];
-        for (int unsigned k = 0; k < build.spc; k++) probe_raw[l].push_back(env.driver.word[channel][k]);
+        for (int unsigned k = 0; k < build.spc; k++)
+        probe_raw[l].push_back(env.driver.word[channel][k]);
       end
     endfunction
 
@@ -268,6 +280,7 @@
                     output lvt_bus_gen gen);
       longint unsigned words;
       longint unsigned captured;
+      lvt_can_gen can;
       captured = env.acq.captured;
       env.settle(configuration);
       env.write_config(configuration, 0);
@@ -276,6 +289,7 @@
       env.apply_knobs(configuration);
       env.start_traffic(configuration, frames, 1);
       gen = env.gens[0];
+      if ($cast(can, gen)) can.plain_frames = $test$plusargs("CAN_PLAIN");
       if (probe) begin
         void'(keep(gen));
         probe_start();
@@ -340,11 +354,18 @@
       $fwrite(file, "$var wire 1 ! scl $end\n$var wire 1 \" data $end\n");
       $fwrite(file, "$upscope $end\n$enddefinitions $end\n");
       foreach (probe_level[LineData][n]) begin
-        if (n != 0 && level_at(LineData, probe_first + n) == level_at(LineData, probe_first + n - 1) &&
-            level_at(LineClock, probe_first + n) == level_at(LineClock, probe_first + n - 1))
+        if (n != 0 && level_at(
+                LineData, probe_first + n
+            ) == level_at(
+                LineData, probe_first + n - 1
+            ) && level_at(
+                LineClock, probe_first + n
+            ) == level_at(
+                LineClock, probe_first + n - 1
+            ))
           continue;
-        $fwrite(file, "#%0d\n%0d!\n%0d\"\n", n, level_at(LineClock, probe_first + n),
-                level_at(LineData, probe_first + n));
+        $fwrite(file, "#%0d\n%0d!\n%0d\"\n", n, level_at(LineClock, probe_first + n), level_at(
+                LineData, probe_first + n));
       end
       $fwrite(file, "#%0d\n", probe_level[LineData].size());
       $fclose(file);
@@ -411,8 +432,11 @@
       while (bits.size() < count) begin
         at = last_edge + longint'($floor((real'(since) + 0.5) * period));
         while (scan <= at) begin
-          if (level_at(LineData, scan) != level_at(LineData, scan - 1) &&
-              real'(scan - last_edge) > 0.5 * period) begin
+          if (level_at(
+                  LineData, scan
+              ) != level_at(
+                  LineData, scan - 1
+              ) && real'(scan - last_edge) > 0.5 * period) begin
             last_edge = scan;
             since = 0;
             at = last_edge + longint'($floor(0.5 * period));
@@ -449,18 +473,24 @@
       int unsigned total;
       bit [28:0] id;
       bit [14:0] crc;
-      if (frame.start + longint'($ceil(real'(frame.bus_bits.size() + 1) * period)) >=
-          probe_first + probe_level[LineData].size())
+      if (frame.start + longint'($ceil(
+              real'(frame.bus_bits.size() + 1) * period
+          )) >= probe_first + probe_level[LineData].size())
         return;
       probed_frames++;
-      if (level_at(LineData, frame.start - 1) != 1'b1 || level_at(LineData, frame.start) != 1'b0) begin
+      if (level_at(
+              LineData, frame.start - 1
+          ) != 1'b1 || level_at(
+              LineData, frame.start
+          ) != 1'b0) begin
         error($sformatf("CAN probe: no SOF edge at sample %0d", frame.start));
         return;
       end
       sample_bits(frame.start, period, frame.bus_bits.size(), bus_bits);
       foreach (bus_bits[i]) begin
         if (bus_bits[i] != frame.bus_bits[i]) begin
-          error($sformatf("CAN probe: bus_bits bit %0d is %0d, frame %s", i, bus_bits[i], frame.describe()));
+          error($sformatf(
+                "CAN probe: bus_bits bit %0d is %0d, frame %s", i, bus_bits[i], frame.describe()));
           return;
         end
       end
@@ -486,12 +516,12 @@
         plain.push_back(bus_bits[at]);
         at++;
         if (plain.size() == 19 && !plain[13]) begin
-          dlc = {plain[15], plain[16], plain[17], plain[18]};
+          dlc   = {plain[15], plain[16], plain[17], plain[18]};
           count = plain[12] ? 0 : ((dlc > 8) ? 8 : dlc);
           total = 19 + 8 * count + 15;
         end
         if (plain.size() == 39 && plain[13]) begin
-          dlc = {plain[35], plain[36], plain[37], plain[38]};
+          dlc   = {plain[35], plain[36], plain[37], plain[38]};
           count = plain[32] ? 0 : ((dlc > 8) ? 8 : dlc);
           total = 39 + 8 * count + 15;
         end
@@ -505,9 +535,19 @@
       for (int i = 0; i < 15; i++) crc[14-i] = plain[plain.size()-15+i];
       body = plain[0:plain.size()-16];
       if (plain[13] != frame.extended || id != (frame.extended ? frame.full_id() : {frame.base_id, 18'b0})
-          || dlc != frame.dlc || crc != crc_of(body)) begin
-        error($sformatf("CAN probe: decoded id 0x%0h dlc %0d crc 0x%0h (computed 0x%0h), frame %s",
-                        id, dlc, crc, crc_of(body), frame.describe()));
+          || dlc != frame.dlc || crc != crc_of(
+              body
+          )) begin
+        error($sformatf(
+              "CAN probe: decoded id 0x%0h dlc %0d crc 0x%0h (computed 0x%0h), frame %s",
+              id,
+              dlc,
+              crc,
+              crc_of(
+                  body
+              ),
+              frame.describe()
+              ));
         return;
       end
       for (int b = 0; b < int'(count); b++) begin
@@ -519,8 +559,8 @@
         end
       end
       if (!bus_bits[at] || bus_bits[at+1] || !bus_bits[at+2]) begin
-        error($sformatf("CAN probe: delimiters or ACK wrong after bit %0d, frame %s", at,
-                        frame.describe()));
+        error($sformatf(
+              "CAN probe: delimiters or ACK wrong after bit %0d, frame %s", at, frame.describe()));
       end
     endfunction
 
@@ -533,16 +573,20 @@
       int unsigned index;
       real period;
       period = setup.bus_period();
-      if (frame.start + longint'($ceil(real'(frame.bus_bits.size() + 1) * period)) >=
-          probe_first + probe_level[LineData].size())
+      if (frame.start + longint'($ceil(
+              real'(frame.bus_bits.size() + 1) * period
+          )) >= probe_first + probe_level[LineData].size())
         return;
       probed_frames++;
       rise = frame.start;
-      while (level_at(LineData, rise) == 1'b0 && rise < probe_first + probe_level[LineData].size()) rise++;
+      while (level_at(
+          LineData, rise
+      ) == 1'b0 && rise < probe_first + probe_level[LineData].size())
+      rise++;
       if (frame.fault != LIN_FRAME_SHORT_BREAK &&
           real'(rise - frame.start) < real'(LinBreakBits) * setup.period_real()) begin
-        error($sformatf("LIN probe: break of %0d samples, frame %s", rise - frame.start,
-                        frame.describe()));
+        error($sformatf(
+              "LIN probe: break of %0d samples, frame %s", rise - frame.start, frame.describe()));
         return;
       end
       if (frame.fault == LIN_FRAME_SHORT_BREAK || frame.fault == LIN_FRAME_STOP) return;
@@ -555,8 +599,13 @@
         for (int i = 0; i < 8; i++) value[i] = bits[1+i];
         expected = frame.byte_at(index);
         if (bits[0] != 1'b0 || bits[9] != 1'b1 || value != expected) begin
-          error($sformatf("LIN probe: byte %0d is 0x%02h, expected 0x%02h, frame %s", index, value,
-                          expected, frame.describe()));
+          error($sformatf(
+                "LIN probe: byte %0d is 0x%02h, expected 0x%02h, frame %s",
+                index,
+                value,
+                expected,
+                frame.describe()
+                ));
           return;
         end
         edge_at = edge_at + longint'($floor(9.5 * period));
@@ -596,18 +645,29 @@
       // A STOP or repeated START follows an SCL rise that carries no bit
       for (int i = seen.size() - 1; i > 0; i--) begin
         if ((seen[i] == I2C_TOKEN_STOP || seen[i] == I2C_TOKEN_RESTART) &&
-            (seen[i-1] == I2C_BIT0 || seen[i-1] == I2C_BIT1))
+            (seen[i-1] == I2C_BIT0 || seen[i-1] == I2C_BIT1)) begin
           seen.delete(i - 1);
+          i--;
+        end
       end
       if (seen.size() != frame.tokens.size()) begin
-        error($sformatf("I2C probe: %0d tokens decoded, %0d sent, frame %s", seen.size(),
-                        frame.tokens.size(), frame.describe()));
+        error($sformatf(
+              "I2C probe: %0d tokens decoded, %0d sent, frame %s",
+              seen.size(),
+              frame.tokens.size(),
+              frame.describe()
+              ));
         return;
       end
       foreach (seen[i]) begin
         if (seen[i] != frame.tokens[i]) begin
-          error($sformatf("I2C probe: token %0d is %s, sent %s, frame %s", i, seen[i].name(),
-                          frame.tokens[i].name(), frame.describe()));
+          error($sformatf(
+                "I2C probe: token %0d is %s, sent %s, frame %s",
+                i,
+                seen[i].name(),
+                frame.tokens[i].name(),
+                frame.describe()
+                ));
           return;
         end
       end
@@ -625,21 +685,27 @@
       bit probe;
       target = base.plusarg("FRAMES", 1000);
       probe_limit = base.plusarg("PROBE_FRAMES", 300);
-      while (frames_of(focus) < target) begin
+      while (frames_of(
+          focus
+      ) < target) begin
         configuration = new_config(focus, 1);
         configuration.finish();
         frames = configuration.frames;
         if (focus == PROTO_I2C) frame_clocks = 80 * configuration.slots[0].half_max / build.spc + 1;
-        else frame_clocks = longint'(frame_bits(focus) * configuration.slots[0].period_real()) / build.spc + 1;
+        else
+          frame_clocks = longint'(frame_bits(
+              focus
+          ) * configuration.slots[0].period_real()) / build.spc + 1;
         if (frames * frame_clocks > 200000) frames = 200000 / frame_clocks + 1;
         if (frames_of(focus) + frames > target) frames = target - int'(frames_of(focus));
         probe = probed_frames < probe_limit && configuration.slots[0].period_int < 200;
         run_probed(configuration, frames, probe, gen);
       end
-      $display("METRIC test=%s_random frames_uart=%0d frames_spi=%0d frames_lin=%0d frames_can=%0d frames_i2c=%0d probed=%0d probe_errors=%0d focus_records=%0d",
-               focus == PROTO_CAN ? "can" : (focus == PROTO_LIN ? "lin" : "i2c"), frames_of(PROTO_UART),
-               frames_of(PROTO_SPI), frames_of(PROTO_LIN), frames_of(PROTO_CAN), frames_of(PROTO_I2C),
-               probed_frames, probe_errors, focus_records);
+      $display(
+          "METRIC test=%s_random frames_uart=%0d frames_spi=%0d frames_lin=%0d frames_can=%0d frames_i2c=%0d probed=%0d probe_errors=%0d focus_records=%0d",
+          focus == PROTO_CAN ? "can" : (focus == PROTO_LIN ? "lin" : "i2c"), frames_of(PROTO_UART),
+          frames_of(PROTO_SPI), frames_of(PROTO_LIN), frames_of(PROTO_CAN), frames_of(PROTO_I2C),
+          probed_frames, probe_errors, focus_records);
       if (probed_frames == 0) error("no frame went through the waveform check");
       if (focus_records == 0) error("no record came from the slot under test");
     endtask
@@ -788,9 +854,11 @@
         start_captured = env.acq.captured;
         void'(attach(configuration, gen, base.plusarg("FRAMES", 40)));
         env.run_traffic();
-        expect_records($sformatf("SOF in intermission bit %0d, mismatch %0d ppm",
-                                 gen.force_intermission + 1, configuration.slots[0].mismatch_ppm),
-                       start_predicted, start_captured, gen.frames_sent);
+        expect_records($sformatf(
+                       "SOF in intermission bit %0d, mismatch %0d ppm",
+                       gen.force_intermission + 1,
+                       configuration.slots[0].mismatch_ppm
+                       ), start_predicted, start_captured, gen.frames_sent);
       end
     endtask
 
@@ -814,7 +882,7 @@
       configuration.cmp[0][1] = equal(CAN_ID, 32'(gen.extended_id), 32'h1FFF_FFFF, 1);
       base.arm_config(configuration);
       start_predicted = env.scoreboard.predicted;
-      start_captured = env.acq.captured;
+      start_captured  = env.acq.captured;
       void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
       env.run_traffic();
       expect_records("CAN identifier formats", start_predicted, start_captured, gen.expected);
@@ -838,7 +906,7 @@
       configuration.cmp[0][0] = equal(I2C_ADDR, 32'(gen.target), 32'h7F, 0);
       base.arm_config(configuration);
       start_predicted = env.scoreboard.predicted;
-      start_captured = env.acq.captured;
+      start_captured  = env.acq.captured;
       void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
       env.run_traffic();
       $display("%0d transfers, %0d cut inside the address", gen.frames_sent, gen.cuts);
@@ -864,7 +932,7 @@
       configuration.cmp[0][1] = equal(I2C_ADDR, 32'(gen.long_target), 32'h3FF, 1);
       base.arm_config(configuration);
       start_predicted = env.scoreboard.predicted;
-      start_captured = env.acq.captured;
+      start_captured  = env.acq.captured;
       void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
       env.run_traffic();
       expect_records("I2C address formats", start_predicted, start_captured, gen.expected);
@@ -895,11 +963,13 @@
         PROTO_CAN: field = CAN_DATA;
         PROTO_LIN: field = LIN_DATA;
         PROTO_SPI: field = SPI_WORD;
-        default: field = I2C_DATA;
+        default:   field = I2C_DATA;
       endcase
       mask = (proto == PROTO_SPI) ? configuration.slots[0].width_mask() : 32'hFF;
-      configuration.cmp[0][0] = equal(field, 32'(configuration.slots[0].pattern[0]) & mask, mask, 0, 0);
-      configuration.cmp[0][1] = equal(field, 32'(configuration.slots[0].pattern[1]) & mask, mask, 0, 1);
+      configuration.cmp[0][0] =
+          equal(field, 32'(configuration.slots[0].pattern[0]) & mask, mask, 0, 0);
+      configuration.cmp[0][1] =
+          equal(field, 32'(configuration.slots[0].pattern[1]) & mask, mask, 0, 1);
       base.arm_config(configuration);
       glitch_lines(configuration, glitch_n);
       if (proto == PROTO_SPI) begin
@@ -911,11 +981,11 @@
         void'(keep(gen));
       end
       start_predicted = env.scoreboard.predicted;
-      start_captured = env.acq.captured;
+      start_captured  = env.acq.captured;
       void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
       env.run_traffic();
-      expected = pattern_count(gen, configuration.slots[0].pattern[0],
-                               configuration.slots[0].pattern[1]);
+      expected =
+          pattern_count(gen, configuration.slots[0].pattern[0], configuration.slots[0].pattern[1]);
       expect_records($sformatf("%s data 0 AND data 1", proto.name()), start_predicted,
                      start_captured, expected);
     endtask
