@@ -289,6 +289,10 @@
       env.apply_knobs(configuration);
       env.start_traffic(configuration, frames, 1);
       gen = env.gens[0];
+      for (int i = 1; i < env.gens.size(); i++) begin
+        if (env.gens[i].setup.proto != PROTO_OFF)
+          env.gens[i].frames_left = affordable(env.gens[i].setup, env.gens[i].frames_left);
+      end
       if ($cast(can, gen)) can.plain_frames = $test$plusargs("CAN_PLAIN");
       if (probe) begin
         void'(keep(gen));
@@ -674,29 +678,24 @@
     endfunction
 
     // RANDOM RUNS
-    // Frames per configuration are capped by a clock budget, so the rare
-    // long-period configuration costs no more than a short one.
+    // Every slot's frames per configuration are capped by a clock budget, so
+    // a rare long period costs no more than a short one and most frames
+    // come from short periods.
     task random_run(proto_e focus);
       lvt_config configuration;
       lvt_bus_gen gen;
       int unsigned target;
       int unsigned frames;
-      longint unsigned frame_clocks;
       bit probe;
       target = base.plusarg("FRAMES", 1000);
       probe_limit = base.plusarg("PROBE_FRAMES", 300);
+      budget = base.plusarg("BUDGET", 10000);
       while (frames_of(
           focus
       ) < target) begin
         configuration = new_config(focus, 1);
         configuration.finish();
-        frames = configuration.frames;
-        if (focus == PROTO_I2C) frame_clocks = 80 * configuration.slots[0].half_max / build.spc + 1;
-        else
-          frame_clocks = longint'(frame_bits(
-              focus
-          ) * configuration.slots[0].period_real()) / build.spc + 1;
-        if (frames * frame_clocks > 200000) frames = 200000 / frame_clocks + 1;
+        frames = affordable(configuration.slots[0], configuration.frames);
         if (frames_of(focus) + frames > target) frames = target - int'(frames_of(focus));
         probe = probed_frames < probe_limit && configuration.slots[0].period_int < 200;
         run_probed(configuration, frames, probe, gen);
@@ -710,8 +709,21 @@
       if (focus_records == 0) error("no record came from the slot under test");
     endtask
 
-    function int unsigned frame_bits(proto_e proto);
-      return (proto == PROTO_CAN) ? 130 : 140;
+    int unsigned budget = 10000;  // clocks of traffic per slot and configuration
+
+    // Frames of one slot that fit the clock budget, at least one
+    function int unsigned affordable(lvt_slot_setup setup, int unsigned frames);
+      real samples;
+      longint unsigned fit;
+      case (setup.proto)
+        PROTO_CAN: samples = 130.0 * setup.period_real();
+        PROTO_LIN: samples = 140.0 * setup.period_real();
+        PROTO_UART: samples = 13.0 * setup.period_real();
+        PROTO_SPI: samples = 8.0 * real'(setup.half_max * setup.word_bits);
+        default: samples = 80.0 * real'(setup.half_max);
+      endcase
+      fit = longint'(real'(budget) * real'(build.spc) / samples) + 1;
+      return (fit < frames) ? int'(fit) : frames;
     endfunction
 
     // CAN DIRECTED TESTS
