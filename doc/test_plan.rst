@@ -72,7 +72,8 @@ lin_random             5,000 LIN frames with breaks of 13 to 20 bits and short o
                        wrong parity, classic and enhanced checksums right or wrong, stop bits low
 i2c_random             5,000 I2C transfers with 7-bit and 10-bit addresses, the 10-bit read
                        after a repeated START, ACK and NACK, cuts by STOP or repeated START
-                       inside a byte, SCL from the 8-sample minimum and faster
+                       inside a byte, SCL periods from the 8-sample minimum up and faster
+                       ones that break the decision floor
 can_stuff_id           a stuff bit right after the last identifier bit, both formats
 can_stuff_error        a stuff error mid-frame, and the next frame decoded
 can_boundary_two       CAN at 8 samples per bit, bit edges at the 15/0 word boundary
@@ -93,8 +94,10 @@ compare the count with both the model and the design. The random runs also
 decode up to 300 frames of the focus slot at periods under 200 samples from
 the sampled lines, with a decoder of their own, and compare them with the
 frames the generator meant to send. A run fails when that check sees no
-frame or no record comes from the slot under test. Every run prints its
-frame count per protocol on a ``METRIC`` line.
+frame or no record comes from the slot under test, and it prints its frame
+count per protocol on a ``METRIC`` line. Each slot gets only as many frames
+per configuration as fit in 10,000 clocks, so most frames come from short
+periods.
 
 Every run prints its record latency, timestamp error and re-arm lateness on
 a ``METRIC`` line. ``dv/tests/tests_long.list`` (``make test-long``) has more
