@@ -253,6 +253,7 @@
     bit keep_frames;
     int unsigned force_intermission;  // 1 or 2 puts every SOF inside the intermission
     bit plain_frames;  // clean frames, DLC up to 8, full intermission
+    int unsigned phase_spread;  // idle of up to this many samples moves the next SOF in its word
 
 
     function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
@@ -309,8 +310,10 @@
         line_put(LineData, edge_at, frame.bus_bits[i]);
       end
       horizon = horizon + longint'($floor(real'(frame.bus_bits.size()) * period));
-      if (frame.intermission == CanIntermission)
+      if (frame.intermission == CanIntermission) begin
         horizon = horizon + longint'($floor(real'(frame.idle_bits) * period));
+        if (phase_spread > 0) horizon = horizon + frame.fill_seed[31:24] % phase_spread;
+      end
       flush_line(LineData, horizon);
       if (frame.faulty()) errors_sent++;
       frames_sent++;

@@ -121,6 +121,7 @@
     longint unsigned probe_errors;
     longint unsigned boundary_edges;
     longint unsigned focus_records;
+    int unsigned phase_spread;  // for CAN generators of run_probed
     bit probe_raw[NumLines][$];
     bit probe_level[NumLines][$];  // members, since a queue argument is copied on every call
     longint unsigned probe_first;
@@ -293,7 +294,10 @@
         if (env.gens[i].setup.proto != PROTO_OFF)
           env.gens[i].frames_left = affordable(env.gens[i].setup, env.gens[i].frames_left);
       end
-      if ($cast(can, gen)) can.plain_frames = $test$plusargs("CAN_PLAIN");
+      if ($cast(can, gen)) begin
+        can.plain_frames = $test$plusargs("CAN_PLAIN");
+        can.phase_spread = phase_spread;
+      end
       if (probe) begin
         void'(keep(gen));
         probe_start();
@@ -412,7 +416,17 @@
         foreach (lin.log[i]) check_lin(lin.log[i], configuration.slots[0]);
       end else if ($cast(i2c, gen)) begin
         foreach (i2c.log[i]) begin
-          if (i + 1 < i2c.log.size()) check_i2c(i2c.log[i], i2c.log[i+1].start);
+          if (i + 1 < i2c.log.size() && !check_i2c(i2c.log[i], i2c.log[i+1].start))
+            $display(
+                "  after %s\n  SCL %s\n  SDA %s",
+                (i > 0) ? i2c.log[i-1].describe() : "nothing",
+                trace(
+                    LineClock, i2c.log[i].start - 8
+                ),
+                trace(
+                    LineData, i2c.log[i].start - 8
+                )
+            );
         end
       end
     endfunction
@@ -623,11 +637,19 @@
 
     // Tokens from SCL and SDA: START or repeated START, STOP, and the SDA
     // value at each SCL rise
-    function void check_i2c(lvt_i2c_frame frame, longint unsigned stop_at);
+    function string trace(int unsigned line, longint unsigned from);
+      string text;
+      text = "";
+      for (longint unsigned t = from; t < from + 100; t++)
+      text = {text, level_at(line, t) ? "1" : "0"};
+      return text;
+    endfunction
+
+    function bit check_i2c(lvt_i2c_frame frame, longint unsigned stop_at);
       i2c_token_e seen[$];
       bit open;
       // Fast transfers have pulses that the glitch filter may remove
-      if (stop_at >= probe_first + probe_level[LineData].size() || frame.kind == I2C_FAST) return;
+      if (stop_at >= probe_first + probe_level[LineData].size() || frame.kind == I2C_FAST) return 1;
       probed_frames++;
       open = 0;
       for (longint unsigned t = frame.start; t < stop_at; t++) begin
@@ -661,7 +683,7 @@
               frame.tokens.size(),
               frame.describe()
               ));
-        return;
+        return 0;
       end
       foreach (seen[i]) begin
         if (seen[i] != frame.tokens[i]) begin
@@ -672,9 +694,10 @@
                 frame.tokens[i].name(),
                 frame.describe()
                 ));
-          return;
+          return 0;
         end
       end
+      return 1;
     endfunction
 
     // RANDOM RUNS
@@ -825,6 +848,7 @@
         start_predicted = env.scoreboard.predicted;
         start_captured = env.acq.captured;
         boundary_edges = 0;
+        phase_spread = 2 * build.spc;
         run_probed(configuration, base.plusarg("FRAMES", 40), 1, gen);
         count_boundary_edges(configuration);
         expect_records(three ? "CAN three decisions a word" : "CAN two decisions a word",
