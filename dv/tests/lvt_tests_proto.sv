@@ -264,8 +264,10 @@
       int unsigned n;
       bit level;
       bit steady;
+      // The line was idle for many samples before the capture, so the filter
+      // starts from the first raw sample.
       n = glitch_of(configuration, line);
-      level = 1'b0;
+      level = (probe_raw[line].size() > 0) ? probe_raw[line][0] : 1'b0;
       probe_level[line].delete();
       for (int i = 0; i < probe_raw[line].size(); i++) begin
         steady = 1;
