@@ -370,7 +370,12 @@ package lvt_tb_pkg;
       half_max = half_min + half_span;
       if (half_max > 60) half_max = 60;
 
-      // An I2C slot takes the long bands of the period draw as SCL half periods
+      // An I2C slot mostly runs SCL near its minimum period, and takes the
+      // long bands of the period draw as SCL half periods
+      if (proto == PROTO_I2C && band_roll < 60) begin
+        half_min = 4 + half_min % 6;
+        half_max = half_min + half_span % 12;
+      end
       if (proto == PROTO_I2C && band_roll >= 95) begin
         half_min = period_int / 2;
         half_max = half_min + half_span;
