@@ -40,6 +40,8 @@ package lvt_tests_pkg;
     endfunction
   endclass
 
+  typedef class lvt_proto_tests;
+
   class lvt_tests;
     lvt_env env;
     lvt_build_t build;
@@ -1052,12 +1054,20 @@ package lvt_tests_pkg;
         "slot_sleep": slot_change(0);
         "status_poll": status_poll();
         default: begin
-          $display("FAIL %s (unknown test)", name);
-          $fatal(1, "unknown test");
+          lvt_proto_tests proto;
+          bit found;
+          proto = new(this);
+          proto.run(name, found);
+          if (!found) begin
+            $display("FAIL %s (unknown test)", name);
+            $fatal(1, "unknown test");
+          end
         end
       endcase
       env.final_checks();
       env.finish(name);
     endtask
   endclass
+
+  `include "lvt_tests_proto.sv"
 endpackage
