@@ -1811,6 +1811,16 @@ package lvt_tb_pkg;
       frame = new();
       frame.srandom($urandom);
       frame.setup = setup;
+      horizon = horizon + idle_lead();
+    endfunction
+
+    // A slot restarted by a commit waits for ceil(F x T) idle samples before
+    // its first frame. The lead also covers the words between the commit and
+    // the first word of the new epoch.
+    function longint unsigned idle_lead();
+      int unsigned frame_bits;
+      frame_bits = 2 + setup.data_bits + (setup.parity != 0) + setup.stop2;
+      return longint'($ceil(real'(frame_bits) * setup.period_real())) + 64;
     endfunction
 
     virtual function bit idle_level(int unsigned line);
