@@ -1,52 +1,118 @@
 BUILDS := large small
+SHELL := bash
+
+# One job budget for every check, sized from the cores this process may use
+JOBS ?= $(shell nproc)
+LOGS := build/logs
 
 # lvt_pkg names a marker field "abort", which only clashes with a C++ library name.
 VERILATOR_WAIVERS := -Wno-SYMRSVDWORD
 
-.PHONY: ci lint elab test test-long
+# Verilator builds in every suite and mutant copy share one compiler cache, so
+# a copy recompiles only the files that its change touches.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(CURDIR)/build/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := true
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE := 4G
+endif
 
-ci: lint elab test
+.PHONY: ci lint elab test test-long mutants mutants-ci
+
+# JOB SLOTS
+# with_slots runs a command that keeps $(1) processes busy and writes its wall,
+# user and system seconds to $(3). The recipe gives its own jobserver slot back,
+# takes $(1) slots under a lock so that two wide jobs never hold half of what
+# they need each, and returns all but one at the end. Without a jobserver the
+# command simply runs.
+define with_slots
+width=$$(( $(1) < $(JOBS) ? $(1) : $(JOBS) )); held=""; \
+fifo=$$(tr ' ' '\n' <<<"$$MAKEFLAGS" | sed -n 's/^--jobserver-auth=fifo://p' | tail -n 1); \
+if [ "$$width" -gt 1 ] && [ -p "$$fifo" ]; then \
+  exec 9<>"$$fifo"; printf + >&9; \
+  { flock 8; while [ $${#held} -lt $$width ]; do read -r -N 1 -u 9 token && held=$$held$$token; done; } \
+    8>build/logs/.slots.lock; \
+  trap 'printf %s "$${held:1}" >&9' EXIT; \
+fi; \
+TIMEFORMAT='%R %U %S'; { time $(2); } 2> $(3)
+endef
+
+# SUITES
+# Each job leaves NAME.status and NAME.log in build/logs. Jobs are listed
+# longest first, because make starts them in that order.
+UNITS := $(notdir $(wildcard dv/unit/*))
+SUITES := top $(UNITS) model xcheck
+
+$(LOGS)/lint-%.status:
+	@$(call with_slots,1,{ verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f rtl/$*.f \
+	  --top-module lvt_top_$* && slang -q -f rtl/$*.f --top lvt_top_$*; } > $(LOGS)/lint-$*.log 2>&1,$(LOGS)/lint-$*.time); \
+	  echo $$? > $@
+
+$(LOGS)/elab-%.status:
+	@mkdir -p build/elab-$*
+	@$(call with_slots,1,LVT_BUILD=$* yosys -q -l build/elab-$*/yosys.log -c syn/elab.tcl \
+	  > $(LOGS)/elab-$*.log 2>&1,$(LOGS)/elab-$*.time); echo $$? > $@
+
+$(LOGS)/model.status:
+	+@$(call with_slots,2,bash dv/model/test/run.sh > $(LOGS)/model.log 2>&1,$(LOGS)/model.time); \
+	  echo $$? > $@
+
+$(LOGS)/xcheck.status:
+	+@$(call with_slots,2,$(MAKE) --no-print-directory xcheck > $(LOGS)/xcheck.log 2>&1,$(LOGS)/xcheck.time); \
+	  echo $$? > $@
+
+$(LOGS)/%.status:
+	+@$(call with_slots,2,bash dv/unit/$*/run.sh > $(LOGS)/$*.log 2>&1,$(LOGS)/$*.time); \
+	  echo $$? > $@
+
+include dv/dv.mk
+
+# Unit suites and the top-level runs, longest first
+TEST_JOBS := $(TB_BINARIES) $(LOGS)/bitrec.status $(LOGS)/seq.status $(TB_RESULTS) \
+  $(foreach unit,$(filter-out bitrec seq,$(UNITS)) model xcheck,$(LOGS)/$(unit).status)
+CHECK_JOBS := $(BUILDS:%=$(LOGS)/lint-%.status) $(BUILDS:%=$(LOGS)/elab-%.status)
+
+report_lint = for build in $(BUILDS); do \
+  if [ "$$(cat $(LOGS)/lint-$$build.status 2>/dev/null)" = 0 ]; then echo "lint $$build: ok"; \
+  else echo "lint $$build: FAIL"; cat $(LOGS)/lint-$$build.log; status=1; fi; done
+report_elab = for build in $(BUILDS); do \
+  if [ "$$(cat $(LOGS)/elab-$$build.status 2>/dev/null)" = 0 ]; then cat $(LOGS)/elab-$$build.log; \
+  else echo "elab $$build: FAIL (see build/elab-$$build/yosys.log)"; cat $(LOGS)/elab-$$build.log; \
+  status=1; fi; done
+report_test = $(MAKE) --no-print-directory list-summary > $(LOGS)/top.log 2>&1; \
+  echo $$? > $(LOGS)/top.status; passed=0; failed=0; for suite in $(SUITES); do \
+  if [ "$$(cat $(LOGS)/$$suite.status 2>/dev/null)" = 0 ]; then \
+    passed=$$((passed + 1)); echo "PASS $$suite: $$(tail -n 1 $(LOGS)/$$suite.log)"; \
+  else \
+    failed=$$((failed + 1)); echo "FAIL $$suite ($(LOGS)/$$suite.log)"; tail -n 20 $(LOGS)/$$suite.log; \
+  fi; done; echo "suites: $$passed passed, $$failed failed"; [ $$failed -eq 0 ] || status=1
+report_mutants = bash dv/mutants/run.sh report $(MUTANT) || status=1
+
+# Every target below clears its own results, runs its jobs under one jobserver
+# and then prints them in a fixed order.
+run_jobs = mkdir -p $(LOGS) build/mutants; rm -f $(filter %.status %.result,$(1)) $(LOGS)/top.status \
+  $(RUN_DIR)/*.result.line $(RUN_DIR)/*.metric build/mutants/base-*.result; \
+  $(MAKE) --no-print-directory -j $(JOBS) -k $(1) > $(LOGS)/jobs.log 2>&1; status=0
 
 lint:
-	@status=0; for build in $(BUILDS); do \
-	  if verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f rtl/$$build.f \
-	       --top-module lvt_top_$$build && \
-	     slang -q -f rtl/$$build.f --top lvt_top_$$build; then \
-	    echo "lint $$build: ok"; \
-	  else \
-	    echo "lint $$build: FAIL"; status=1; \
-	  fi; \
-	done; exit $$status
+	@$(call run_jobs,$(BUILDS:%=$(LOGS)/lint-%.status)); $(report_lint); exit $$status
 
 elab:
-	@status=0; for build in $(BUILDS); do \
-	  mkdir -p build/elab-$$build; \
-	  result=$$(LVT_BUILD=$$build yosys -q -l build/elab-$$build/yosys.log \
-	    -c syn/elab.tcl 2>/dev/null) || status=1; \
-	  echo "$${result:-elab $$build: FAIL (see build/elab-$$build/yosys.log)}"; \
-	done; exit $$status
-
-# Test suites run side by side, each with its own log in build/logs.
-SUITES := top:make\ -f\ dv/dv.mk\ test model:bash\ dv/model/test/run.sh xcheck:make\ xcheck \
-  $(foreach unit,$(notdir $(wildcard dv/unit/*)),$(unit):bash\ dv/unit/$(unit)/run.sh)
+	@$(call run_jobs,$(BUILDS:%=$(LOGS)/elab-%.status)); $(report_elab); exit $$status
 
 test:
-	@mkdir -p build/logs; rm -f build/logs/*.status; \
-	for suite in $(SUITES); do \
-	  name=$${suite%%:*}; command=$${suite#*:}; \
-	  ( $$command > build/logs/$$name.log 2>&1; echo $$? > build/logs/$$name.status ) & \
-	done; wait; \
-	passed=0; failed=0; \
-	for suite in $(SUITES); do \
-	  name=$${suite%%:*}; \
-	  if [ "$$(cat build/logs/$$name.status 2>/dev/null)" = 0 ]; then \
-	    passed=$$((passed + 1)); echo "PASS $$name: $$(tail -n 1 build/logs/$$name.log)"; \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$name (build/logs/$$name.log)"; tail -n 20 build/logs/$$name.log; \
-	  fi; \
-	done; \
-	echo "suites: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	@$(call run_jobs,$(TEST_JOBS)); $(report_test); exit $$status
+
+mutants mutants-ci:
+	@$(call run_jobs,$(MUTANT_JOBS)); $(report_mutants); exit $$status
+
+# The mutant jobs come last, so they fill the cores that the long tests leave.
+ci:
+	@start=$$(date +%s); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS) $(MUTANT_JOBS)); \
+	$(report_lint); $(report_elab); $(report_test); $(report_mutants); \
+	echo "ci: $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; exit $$status
 
 test-long:
 	@$(MAKE) -f dv/dv.mk test-long

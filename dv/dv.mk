@@ -1,63 +1,95 @@
-# Top-level testbench: make -f dv/dv.mk test (from the repository root)
+# Top-level testbench: make -f dv/dv.mk test (from the repository root), or included by the Makefile
 
 VERILATOR ?= verilator
-JOBS ?= 2
+TB_JOBS ?= 2
 TEST_LIST ?= dv/tests/tests.list
 LONG_LIST ?= dv/tests/tests_long.list
 RUN_DIR ?= build/tb-runs
+LIST ?= $(TEST_LIST)
 
 TB_SOURCES := dv/model/lvt_model_pkg.sv dv/tb/lvt_tb_if.sv dv/tb/lvt_tb_pkg.sv \
   dv/tests/lvt_tests.sv dv/tb/tb_top.sv
 TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/model/*.sv) $(wildcard rtl/*.sv rtl/*.svh) rtl/large.f rtl/small.f
 
-VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) \
+# The testbench runs for minutes and the C++ build for about as long, so the
+# generated code is split into small files that compile in parallel and at -O1.
+VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(TB_JOBS) \
   --timescale 1ns/1ps --top-module tb_top -Wno-fatal -Wno-lint -Wno-style \
+  --output-split 20000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
   +incdir+dv/model +incdir+rtl -o Vtb_top
 
-# Test lines without comments or blank lines, numbered from 1
-list_lines = $(shell grep -cv -e '^[[:space:]]*\#' -e '^[[:space:]]*$$' $(1))
+TB_BINARIES := build/tb-large/Vtb_top build/tb-small/Vtb_top
 
-.PHONY: test test-long tb-build run-list
+# RUN LIST
+# Lines without comments or blanks, numbered from 1. The random runs with
+# thousands of frames take longest, so their results come first in TB_RESULTS
+# and make starts them first.
+list_entries = $(shell grep -v -e '^[[:space:]]*\#' -e '^[[:space:]]*$$' $(1) | \
+  awk '{ print (/FRAMES=[0-9][0-9][0-9][0-9]/ ? 0 : 1), NR ":" $$2 }' | sort -s -k1,1n | cut -d' ' -f2)
+TB_ENTRIES := $(call list_entries,$(LIST))
+TB_RESULTS := $(foreach entry,$(TB_ENTRIES),$(RUN_DIR)/$(firstword $(subst :, ,$(entry))).result)
+$(foreach entry,$(TB_ENTRIES),$(eval \
+  $(RUN_DIR)/$(firstword $(subst :, ,$(entry))).result: build/tb-$(lastword $(subst :, ,$(entry)))/Vtb_top))
+
 .DELETE_ON_ERROR:
 
 build/tb-large/Vtb_top: $(TB_DEPENDS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --Mdir $(@D) -f rtl/large.f $(TB_SOURCES) > $(@D)/build.log 2>&1 \
-	  || { tail -30 $(@D)/build.log; exit 1; }
+	+@$(call with_slots,$(TB_JOBS),$(VERILATOR) $(VFLAGS) --Mdir $(@D) -f rtl/large.f $(TB_SOURCES) \
+	  > $(@D)/build.log 2>&1,$(@D)/build.time) || { tail -30 $(@D)/build.log; exit 1; }
 
 build/tb-small/Vtb_top: $(TB_DEPENDS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) +define+LVT_BUILD_SMALL --Mdir $(@D) -f rtl/small.f $(TB_SOURCES) \
-	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
-
-tb-build: build/tb-large/Vtb_top build/tb-small/Vtb_top
+	+@$(call with_slots,$(TB_JOBS),$(VERILATOR) $(VFLAGS) +define+LVT_BUILD_SMALL --Mdir $(@D) \
+	  -f rtl/small.f $(TB_SOURCES) > $(@D)/build.log 2>&1,$(@D)/build.time) \
+	  || { tail -30 $(@D)/build.log; exit 1; }
 
 $(RUN_DIR)/%.result:
 	@mkdir -p $(@D)
 	@line="$$(grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$$' $(LIST) | sed -n '$*p')"; \
 	set -- $$line; name=$$1; build=$$2; seed=$$3; shift 3; \
-	log=$(RUN_DIR)/$$name-$$build-$$seed.log; start=$$(date +%s); \
-	if [ -x build/tb-$$build/Vtb_top ] && build/tb-$$build/Vtb_top +TEST=$$name +SEED=$$seed \
-	  +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1 \
+	log=$(RUN_DIR)/$$name-$$build-$$seed.log; TIMEFORMAT='%R %U'; \
+	if [ -x build/tb-$$build/Vtb_top ] && { time build/tb-$$build/Vtb_top +TEST=$$name +SEED=$$seed \
+	  +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; } 2> $@.time \
 	  && grep -q "^PASS $$name" $$log; then result=PASS; else result=FAIL; fi; \
-	printf '%s %-20s %-6s seed %-5s %4ss  %s\n' $$result $$name $$build $$seed \
-	  $$(( $$(date +%s) - start )) $$log; \
+	printf '%s %-20s %-6s seed %-5s %6ss  %s\n' $$result $$name $$build $$seed \
+	  "$$(cut -d' ' -f1 $@.time 2>/dev/null)" $$log > $@.line; \
 	grep -h '^METRIC' $$log > $(RUN_DIR)/$*.metric || true; \
 	echo $$result > $@
 
+# One line per run in list order, the metrics, then the count. A run without a
+# result, for example after a failed build, counts as failed.
+list-summary:
+	@for build in $(BUILDS); do [ -x build/tb-$$build/Vtb_top ] || \
+	  echo "build $$build failed (see build/tb-$$build/build.log)"; done
+	@total=$(words $(TB_RESULTS)); \
+	for number in $$(seq 1 $$total); do \
+	  cat $(RUN_DIR)/$$number.result.line 2>/dev/null || echo "FAIL line $$number: no result"; done; \
+	cat $(RUN_DIR)/*.metric 2>/dev/null || true; \
+	passed=$$(cat $(RUN_DIR)/*.result 2>/dev/null | grep -c PASS); \
+	echo "$$passed passed, $$(( total - passed )) failed"; [ $$passed -eq $$total ]
+
+.PHONY: list-summary
+
+# STANDALONE
+ifeq ($(firstword $(MAKEFILE_LIST)),dv/dv.mk)
+BUILDS := large small
+SHELL := bash
+with_slots = TIMEFORMAT='%R %U %S'; { time $(2); } 2> $(3)
+
+.PHONY: test test-long tb-build run-list
+
+tb-build: $(TB_BINARIES)
+
 run-list:
-	@rm -rf $(RUN_DIR)/*.result $(RUN_DIR)/*.metric
-	@$(MAKE) --no-print-directory -f dv/dv.mk -j $(JOBS) -k LIST=$(LIST) RUN_DIR=$(RUN_DIR) \
-	  $(foreach n,$(shell seq 1 $(call list_lines,$(LIST))),$(RUN_DIR)/$(n).result) || true
-	@cat $(RUN_DIR)/*.metric 2>/dev/null || true
-	@passed=$$(cat $(RUN_DIR)/*.result 2>/dev/null | grep -c PASS); \
-	failed=$$(( $(call list_lines,$(LIST)) - passed )); \
-	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	@rm -f $(RUN_DIR)/*.result $(RUN_DIR)/*.result.line $(RUN_DIR)/*.metric
+	-@$(MAKE) --no-print-directory -f dv/dv.mk -j $(TB_JOBS) -k LIST=$(LIST) RUN_DIR=$(RUN_DIR) \
+	  $(TB_RESULTS)
+	@$(MAKE) --no-print-directory -f dv/dv.mk LIST=$(LIST) RUN_DIR=$(RUN_DIR) list-summary
 
 test:
-	-@$(MAKE) --no-print-directory -f dv/dv.mk tb-build
 	@$(MAKE) --no-print-directory -f dv/dv.mk run-list LIST=$(TEST_LIST) RUN_DIR=$(RUN_DIR)
 
 test-long:
-	-@$(MAKE) --no-print-directory -f dv/dv.mk tb-build
 	@$(MAKE) --no-print-directory -f dv/dv.mk run-list LIST=$(LONG_LIST) RUN_DIR=$(RUN_DIR)-long
+endif

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: bash dv/mutants/draw.sh (tops dv/mutants/mutants.tsv up to CONTROL and DATA rows)
+# Usage: bash dv/mutants/draw.sh [rtl/file.sv ...]
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -8,9 +8,22 @@ export DATA=${DATA:-15}
 export SEED_TEXT=${SEED_TEXT:-lvt-mutants}
 
 # Unit sources as committed, without packages and the reset synchronizer
-files=$(git ls-tree --name-only HEAD rtl/ | grep -E \
+units=$(git ls-tree --name-only HEAD rtl/ | grep -E \
   '^rtl/lvt_(front.*|glitch|qualifier|bitrec.*|dec_.*|fe_reg|slot|cmp|cond|tree|seq.*|stamp|regs.*|top)\.sv$' |
   grep -v -e '_pkg\.sv$' -e '^rtl/lvt_top_large\.sv$' -e '^rtl/lvt_top_small\.sv$')
+
+# Named files narrow the draw and add ADD_CONTROL and ADD_DATA rows from them alone.
+files=$units
+if [ $# -gt 0 ]; then
+  for file in "$@"; do
+    if ! grep -qx "$file" <<<"$units"; then
+      echo "not a committed unit source: $file"
+      exit 1
+    fi
+  done
+  files="$*"
+  export NAMED=1
+fi
 
 python3 - $files <<'EOF'
 import os, re, subprocess, sys, tempfile
@@ -71,12 +84,22 @@ def group_of(path):
     raise SystemExit("no unit group for " + path)
 
 
+def scripts_naming(path):
+    found = subprocess.run(["git", "grep", "-l", "-F", os.path.basename(path), "HEAD", "--",
+                            "dv/unit/*/run.sh"], capture_output=True, text=True).stdout
+    return sorted(line.split(":", 1)[1] for line in found.splitlines())
+
+
+# A file that the group's script does not compile goes to a unit script that
+# does, and failing that to the top-level list.
 def test_of(path, group):
     if os.path.basename(path) in TOP_ONLY:
         return TESTS["top"]
-    if group == "stamp_regs":
-        return TESTS["regs"]
-    return TESTS[group]
+    test = TESTS["regs"] if group == "stamp_regs" else TESTS[group]
+    naming = scripts_naming(path)
+    if re.search(r"dv/unit/\w+/run\.sh", test).group(0) in naming:
+        return test
+    return "bash " + naming[0] if naming else TESTS["top"]
 
 
 def tokens_of(code):
@@ -226,8 +249,12 @@ per_group = {name: 0 for name, _ in GROUPS}
 for row in rows:
     have[row[4]] += 1
     per_group[row[1]] += 1
-need = {"control": int(os.environ["CONTROL"]) - have["control"],
-        "data": int(os.environ["DATA"]) - have["data"]}
+need = {"control": max(0, int(os.environ["CONTROL"]) - have["control"]),
+        "data": max(0, int(os.environ["DATA"]) - have["data"])}
+named = "NAMED" in os.environ
+if named:
+    need = {"control": int(os.environ.get("ADD_CONTROL", need["control"])),
+            "data": int(os.environ.get("ADD_DATA", need["data"]))}
 
 pool = []
 for path in sys.argv[1:]:
@@ -242,7 +269,9 @@ picked = []
 
 def take(entry):
     group = group_of(entry[0])
-    if need[entry[2]] <= 0 or per_group[group] >= MAX_PER_GROUP or entry in picked:
+    if need[entry[2]] <= 0 or entry in picked:
+        return
+    if per_group[group] >= MAX_PER_GROUP and not named:
         return
     need[entry[2]] -= 1
     per_group[group] += 1
@@ -251,7 +280,7 @@ def take(entry):
 
 for name, _ in GROUPS:
     for entry in order:
-        if group_of(entry[0]) == name and per_group[name] < MIN_PER_GROUP:
+        if group_of(entry[0]) == name and per_group[name] < MIN_PER_GROUP and not named:
             take(entry)
 for entry in order:
     take(entry)

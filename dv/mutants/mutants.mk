@@ -1,8 +1,23 @@
-# Mutant runs: make -f dv/mutants/mutants.mk mutants [MUTANT=m07]
+# Mutant jobs for the Makefile: make mutants [MUTANT="m07 m08"], and make ci runs every row
 
 MUTANT ?=
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_WIDTH := 2
 
-.PHONY: mutants
+# Each row as id:hash, the hash naming the baseline of the row's test
+MUTANT_ROWS := $(shell grep -v '^\#' $(MUTANT_TABLE) | tail -n +2 | \
+  while IFS=$$'\t' read -r id unit file line class operator old new test; do \
+    echo "$$id:$$(printf '%s' "$$test" | md5sum | cut -c1-8)"; done)
+MUTANT_SELECTED := $(if $(MUTANT),$(filter $(MUTANT:%=%:%),$(MUTANT_ROWS)),$(MUTANT_ROWS))
+MUTANT_JOBS := $(foreach row,$(MUTANT_SELECTED),build/mutants/$(firstword $(subst :, ,$(row))).result)
 
-mutants:
-	bash dv/mutants/run.sh $(MUTANT)
+$(foreach row,$(MUTANT_SELECTED),$(eval build/mutants/$(firstword $(subst :, ,$(row))).result: \
+  build/mutants/base-$(lastword $(subst :, ,$(row))).result))
+
+build/mutants/base-%.result:
+	+@$(call with_slots,$(MUTANT_WIDTH),bash dv/mutants/run.sh base $* > build/mutants/base-$*.log 2>&1,\
+	  build/mutants/base-$*.time)
+
+build/mutants/%.result:
+	+@$(call with_slots,$(MUTANT_WIDTH),bash dv/mutants/run.sh row $* > build/mutants/$*.log 2>&1,\
+	  build/mutants/$*.time)

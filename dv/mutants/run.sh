@@ -1,52 +1,34 @@
 #!/usr/bin/env bash
-# Usage: [JOBS=4] bash dv/mutants/run.sh [id ...]   (every row of dv/mutants/mutants.tsv when no id is given)
+# Usage: bash dv/mutants/run.sh base HASH | row ID | report [ID ...]   (make mutants runs all three)
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
-limit=${TIME_LIMIT:-900}
-parallel=${JOBS:-1}
+out=build/mutants
+limit=${TIME_LIMIT:-600}
 
 if [ ! -s "$table" ]; then
   echo "no mutant table at $table"
   exit 1
 fi
-if [ -f "$waived" ] && [ "$(grep -cv '^[[:space:]]*$' "$waived")" -gt 2 ]; then
-  echo "$waived lists more than two mutants"
-  exit 1
-fi
-
-# SELECTION
 rows=$(grep -v '^#' "$table" | tail -n +2)
-if [ $# -gt 0 ]; then
-  rows=$(printf '%s\n' "$rows" | awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")')
-  if [ "$(printf '%s\n' "$rows" | grep -c .)" -ne $# ]; then
-    echo "unknown mutant id in: $*"
-    exit 1
-  fi
-fi
-if [ -z "$rows" ]; then
-  echo "no mutants selected"
-  exit 1
-fi
+
+test_hash() {
+  printf '%s' "$1" | md5sum | cut -c1-8
+}
 
 # Copies come from the commit, never the working tree, so edits in progress stay out of the run.
-commit=$(git rev-parse HEAD)
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  git archive "$commit" | tar -x -C "$1"
+  git archive "$(git rev-parse HEAD)" | tar -x -C "$1"
 }
 
-# Waits until fewer than JOBS background rows are running.
-throttle() {
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
-    wait -n
-  done
-}
-
+# The tests on copies are short, so the C++ of every Verilator build in them is
+# compiled without optimization, which takes about half the time.
 run_test() {
-  (cd "$1" && timeout --kill-after=30 "$limit" bash -c "$2") >"$1/test.log" 2>&1
+  (cd "$1" && MAKEFLAGS="-- OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    timeout --kill-after=30 "$limit" bash -c "$2") >"$1/test.log" 2>&1
 }
 
 # The top-level make rule and the unit scripts report a failed compile or lint
@@ -61,46 +43,45 @@ parse_builds() {
   done
 }
 
-mkdir -p build/mutants
+# Only the logs of a copy are kept, to keep build/ small.
+prune() {
+  [ -d "$1/build" ] && find "$1/build" -type f ! -name '*.log' -delete
+}
 
 # BASELINE
 # A test that fails without a fault would kill every mutant, so each test is
 # first run once on an unmutated copy.
-baseline_run() {
-  local dir=build/mutants/base-$(printf '%s' "$1" | md5sum | cut -c1-8)
-  copy_tree "$dir"
-  if run_test "$dir" "$1"; then
-    echo pass >"$dir/result"
-  else
-    echo fail >"$dir/result"
+baseline() {
+  local hash=$1 dir=$out/base-$1 test
+  test=$(printf '%s\n' "$rows" | cut -f9 | sort -u | while IFS= read -r line; do
+    [ "$(test_hash "$line")" = "$hash" ] && printf '%s\n' "$line"
+  done)
+  if [ -z "$test" ]; then
+    echo "no test with hash $hash"
+    return 1
   fi
+  copy_tree "$dir"
+  if run_test "$dir" "$test"; then
+    echo pass >"$out/base-$hash.result"
+  else
+    echo fail >"$out/base-$hash.result"
+  fi
+  prune "$dir"
+  echo "baseline $(cat "$out/base-$hash.result"): $test"
 }
 
-tests=$(printf '%s\n' "$rows" | cut -f9 | sort -u)
-while IFS= read -r test; do
-  throttle
-  baseline_run "$test" &
-done <<<"$tests"
-wait
-
-baseline_bad=""
-while IFS= read -r test; do
-  dir=build/mutants/base-$(printf '%s' "$test" | md5sum | cut -c1-8)
-  if [ "$(cat "$dir/result" 2>/dev/null)" = pass ]; then
-    echo "baseline pass: $test"
-  else
-    echo "baseline FAIL: $test (see $dir/test.log)"
-    baseline_bad="$baseline_bad|$test"
+# ONE ROW
+mutant() {
+  local id=$1 row file line old new test dir target at status result
+  row=$(printf '%s\n' "$rows" | awk -F'\t' -v id="$id" '$1 == id')
+  if [ -z "$row" ]; then
+    echo "unknown mutant id $id"
+    return 1
   fi
-done <<<"$tests"
+  IFS=$'\t' read -r _ _ file line _ _ old new test <<<"$row"
+  dir=$out/$id
 
-# MUTANTS
-mutant_run() {
-  local id=$1 file=$3 line=$4 old=$7 new=$8 test=$9
-  local dir target at status result
-  dir=build/mutants/$id
-
-  if [[ "$baseline_bad|" == *"|$test|"* ]]; then
+  if [ "$(cat "$out/base-$(test_hash "$test").result" 2>/dev/null)" != pass ]; then
     result="not run (baseline fails)"
   else
     copy_tree "$dir"
@@ -130,46 +111,61 @@ mutant_run() {
         fi
       fi
     fi
+    prune "$dir"
   fi
-
-  echo "$result" >"build/mutants/$id.result"
+  echo "$result" >"$out/$id.result"
 }
 
-echo "commit $commit, $parallel jobs"
-while IFS=$'\t' read -r id unit file line class operator old new test; do
-  rm -f "build/mutants/$id.result"
-  throttle
-  mutant_run "$id" "$unit" "$file" "$line" "$class" "$operator" "$old" "$new" "$test" &
-done < <(printf '%s\n' "$rows")
-wait
-
-killed=0
-survived=0
-other=0
-failing=0
-while IFS=$'\t' read -r id unit file line class operator old new test; do
-  result=$(cat "build/mutants/$id.result" 2>/dev/null || echo "no result")
-  case "$result" in
-    killed)
-      killed=$((killed + 1))
-      ;;
-    survived)
-      survived=$((survived + 1))
-      if [ -f "$waived" ] && cut -f1 "$waived" | grep -qx "$id"; then
-        result="survived (waived)"
-      else
+# REPORT
+# A survivor that is not waived fails, and so does any row that could not be
+# judged. A row whose line is gone is listed and counted but does not fail.
+report() {
+  local selected=$rows killed=0 survived=0 waived_count=0 gone=0 other=0 failing=0
+  if [ $# -gt 0 ]; then
+    selected=$(printf '%s\n' "$rows" | awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")')
+  fi
+  if [ -f "$waived" ] && [ "$(grep -cv '^[[:space:]]*$' "$waived")" -gt 2 ]; then
+    echo "$waived lists more than two mutants"
+    failing=$((failing + 1))
+  fi
+  while IFS=$'\t' read -r id unit file line class operator old new test; do
+    result=$(cat "$out/$id.result" 2>/dev/null || echo "no result")
+    case "$result" in
+      killed)
+        killed=$((killed + 1))
+        ;;
+      survived)
+        if [ -f "$waived" ] && cut -f1 "$waived" | grep -qx "$id"; then
+          result="survived (waived)"
+          waived_count=$((waived_count + 1))
+        else
+          survived=$((survived + 1))
+          failing=$((failing + 1))
+        fi
+        ;;
+      "line gone")
+        gone=$((gone + 1))
+        ;;
+      *)
+        other=$((other + 1))
         failing=$((failing + 1))
-      fi
-      ;;
-    *)
-      other=$((other + 1))
-      case "$result" in
-        time-out | "not run"* | "no result") failing=$((failing + 1)) ;;
-      esac
-      ;;
-  esac
-  printf '%-4s %-10s %-26s %-17s %s\n' "$id" "$unit" "$file:$line" "$operator" "$result"
-done < <(printf '%s\n' "$rows")
+        ;;
+    esac
+    printf '%-4s %-10s %-26s %-17s %s\n' "$id" "$unit" "$file:$line" "$operator" "$result"
+  done <<<"$selected"
+  echo "mutants: $killed killed, $survived survived, $waived_count waived, $gone line gone, $other not judged"
+  [ "$failing" -eq 0 ]
+}
 
-echo "$killed killed, $survived survived, $other other"
-[ "$failing" -eq 0 ]
+mkdir -p "$out"
+command=${1:-}
+shift || true
+case "$command" in
+  base) baseline "$@" ;;
+  row) mutant "$@" ;;
+  report) report "$@" ;;
+  *)
+    echo "usage: run.sh base HASH | row ID | report [ID ...]"
+    exit 1
+    ;;
+esac

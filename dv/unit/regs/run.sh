@@ -9,6 +9,7 @@ declare -A counts=(
 )
 names="NUM_CHANNELS SPC NUM_SLOTS NUM_STATES NUM_COUNTERS NUM_TIMERS NUM_CONDITIONS DECISION_LANES"
 seed=${SEED:-7}
+builds=${BUILDS:-"large small"}
 
 # The reference model compares field slices with int counts, and lvt_pkg names a field
 # "abort", which only clashes with a C++ library name.
@@ -60,19 +61,19 @@ if ! gcc -std=c99 -O2 -Wall -Wextra -Werror -pedantic -Isw -o build/regs-header/
   echo "header table: gcc failed (see build/regs-header/gcc.log)"
   failed=$((failed + 1))
 fi
-for build in large small; do
+for build in $builds; do
   if [ -x build/regs-header/table ]; then
     build/regs-header/table ${counts[$build]} >build/regs-header/$build.txt || rm -f build/regs-header/$build.txt
   fi
 done
 
 # TESTBENCH BUILDS
-for build in large small; do
+for build in $builds; do
   build_tb $build &
   eval "pid_$build=$!"
 done
 
-for build in large small; do
+for build in $builds; do
   dir=build/regs-$build
   eval "pid=\$pid_$build"
   if ! wait "$pid"; then
