@@ -11,11 +11,11 @@ TB_SOURCES := dv/model/lvt_model_pkg.sv dv/tb/lvt_tb_if.sv dv/tb/lvt_tb_pkg.sv \
   dv/tests/lvt_tests.sv dv/tb/tb_top.sv
 TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/model/*.sv) $(wildcard rtl/*.sv rtl/*.svh) rtl/large.f rtl/small.f
 
-# The testbench runs for minutes and the C++ build for about as long, so the
-# generated code is split into small files that compile in parallel and at -O1.
+# The C++ is compiled at -O1 rather than Verilator's -Os, which takes less
+# time to build and runs about as fast.
 VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(TB_JOBS) \
   --timescale 1ns/1ps --top-module tb_top -Wno-fatal -Wno-lint -Wno-style \
-  --output-split 20000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
   +incdir+dv/model +incdir+rtl -o Vtb_top
 
 TB_BINARIES := build/tb-large/Vtb_top build/tb-small/Vtb_top

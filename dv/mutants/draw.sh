@@ -46,9 +46,9 @@ TESTS = {
     "bitrec": "TESTS='uart_random:1 spi_random:1 spi_fast:1 boundary:1 period8:1 sjw_clamp:1' "
               "bash dv/unit/bitrec/run.sh",
     "decoders": "bash dv/unit/dec/run.sh",
-    "tree": "SEEDS=1 WORDS=5000 bash dv/unit/tree/run.sh",
+    "tree": "SEEDS=1 WORDS=5000 BUILDS=large bash dv/unit/tree/run.sh",
     "seq": "bash dv/unit/seq/run.sh",
-    "regs": "bash dv/unit/regs/run.sh",
+    "regs": "BUILDS=large bash dv/unit/regs/run.sh",
     "top": "make -f dv/dv.mk test TEST_LIST=dv/mutants/top.list",
 }
 TOP_ONLY = ("lvt_slot.sv", "lvt_stamp.sv", "lvt_top.sv")
