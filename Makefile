@@ -26,7 +26,9 @@ endif
 # user and system seconds to $(3). The recipe gives its own jobserver slot back,
 # takes $(1) slots under a lock so that two wide jobs never hold half of what
 # they need each, and returns all but one at the end. Without a jobserver the
-# command simply runs.
+# command simply runs. The command does not see the jobserver, because the
+# make that Verilator starts would join it and wait for slots held by the
+# command itself.
 define with_slots
 width=$$(( $(1) < $(JOBS) ? $(1) : $(JOBS) )); held=""; \
 fifo=$$(tr ' ' '\n' <<<"$$MAKEFLAGS" | sed -n 's/^--jobserver-auth=fifo://p' | tail -n 1); \
@@ -36,7 +38,7 @@ if [ "$$width" -gt 1 ] && [ -p "$$fifo" ]; then \
     8>build/logs/.slots.lock; \
   trap 'printf %s "$${held:1}" >&9' EXIT; \
 fi; \
-TIMEFORMAT='%R %U %S'; { time $(2); } 2> $(3)
+unset MAKEFLAGS MFLAGS; TIMEFORMAT='%R %U %S'; { time $(2); } 2> $(3)
 endef
 
 # SUITES

@@ -122,13 +122,14 @@ must be on the path.
 
 | Target | What it runs |
 | --- | --- |
+| `make ci` | `lint`, `elab`, `test` and `mutants` as one set of jobs on `JOBS` processes (`nproc` by default), longest first, then their reports in that order |
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make elab` | Yosys `read_slang` of each build, failing on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit testbenches, the model self-test, the sigrok-cli cross-check and the top-level tests of both builds, side by side, with logs in `build/logs` |
+| `make test` | unit testbenches, the model self-test, the sigrok-cli cross-check and the top-level runs of both builds, with logs in `build/logs` and `build/tb-runs` |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` on its own copy against the row's test, or the rows in `MUTANT="m07 m08"` |
 | `make xcheck` | sigrok-cli cross-check of the model's UART and SPI fields |
 | `make test-long` | the top-level long tier, with frames near 2^24 samples per bit (not in CI) |
 | `make synth` | Yosys synthesis of the large build for IHP SG13G2 and OpenSTA at the slow and fast corners (not in CI) |
-| `make mutants` | the mutant table run against its tests (not in CI) |
 
 ## Known issues
 
