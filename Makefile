@@ -71,9 +71,20 @@ $(LOGS)/%.status:
 
 include dv/dv.mk
 
-# Unit suites and the top-level runs, longest first
-TEST_JOBS := $(TB_BINARIES) $(LOGS)/bitrec.status $(LOGS)/seq.status $(TB_RESULTS) \
-  $(foreach unit,$(filter-out bitrec seq,$(UNITS)) model xcheck,$(LOGS)/$(unit).status)
+# Make starts ready jobs in list order but, once it has passed a job that
+# waits for another, comes back to it only after starting the rest of the
+# list. The top-level builds and runs therefore run in a make of their own,
+# which shares the jobserver, so that each run starts as soon as its build is
+# done.
+$(LOGS)/top.status:
+	+@$(MAKE) --no-print-directory -k $(TB_RESULTS) > $(LOGS)/top-jobs.log 2>&1; \
+	  $(MAKE) --no-print-directory list-summary > $(LOGS)/top.log 2>&1; echo $$? > $@
+
+# Suites, longest first
+LONG_UNITS := dec tree front seq bitrec
+TEST_JOBS := $(LOGS)/top.status \
+  $(foreach unit,$(foreach long,$(LONG_UNITS),$(filter $(long),$(UNITS))) \
+  $(filter-out $(LONG_UNITS),$(UNITS)) model xcheck,$(LOGS)/$(unit).status)
 CHECK_JOBS := $(BUILDS:%=$(LOGS)/lint-%.status) $(BUILDS:%=$(LOGS)/elab-%.status)
 
 report_lint = for build in $(BUILDS); do \
@@ -83,8 +94,7 @@ report_elab = for build in $(BUILDS); do \
   if [ "$$(cat $(LOGS)/elab-$$build.status 2>/dev/null)" = 0 ]; then cat $(LOGS)/elab-$$build.log; \
   else echo "elab $$build: FAIL (see build/elab-$$build/yosys.log)"; cat $(LOGS)/elab-$$build.log; \
   status=1; fi; done
-report_test = $(MAKE) --no-print-directory list-summary > $(LOGS)/top.log 2>&1; \
-  echo $$? > $(LOGS)/top.status; passed=0; failed=0; for suite in $(SUITES); do \
+report_test = passed=0; failed=0; for suite in $(SUITES); do \
   if [ "$$(cat $(LOGS)/$$suite.status 2>/dev/null)" = 0 ]; then \
     passed=$$((passed + 1)); echo "PASS $$suite: $$(tail -n 1 $(LOGS)/$$suite.log)"; \
   else \
@@ -94,7 +104,7 @@ report_mutants = bash dv/mutants/run.sh report $(MUTANT) || status=1
 
 # Every target below clears its own results, runs its jobs under one jobserver
 # and then prints them in a fixed order.
-run_jobs = mkdir -p $(LOGS) build/mutants; rm -f $(filter %.status %.result,$(1)) $(LOGS)/top.status \
+run_jobs = mkdir -p $(LOGS) build/mutants; rm -f $(filter %.status %.result,$(1)) $(TB_RESULTS) \
   $(RUN_DIR)/*.result.line $(RUN_DIR)/*.metric build/mutants/base-*.result; \
   $(MAKE) --no-print-directory -j $(JOBS) -k $(1) > $(LOGS)/jobs.log 2>&1; status=0
 

@@ -4,10 +4,12 @@ MUTANT ?=
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_WIDTH := 2
 
-# Each row as id:hash, the hash naming the baseline of the row's test
+# Each row as id:hash, the hash naming the baseline of the row's test. Rows
+# of the units with the slowest tests come first.
 MUTANT_ROWS := $(shell grep -v '^\#' $(MUTANT_TABLE) | tail -n +2 | \
   while IFS=$$'\t' read -r id unit file line class operator old new test; do \
-    echo "$$id:$$(printf '%s' "$$test" | md5sum | cut -c1-8)"; done)
+    case "$$unit" in (decoders) rank=0 ;; (tree) rank=1 ;; (seq) rank=2 ;; (*) rank=3 ;; esac; \
+    echo "$$rank $$id:$$(printf '%s' "$$test" | md5sum | cut -c1-8)"; done | sort -s -k1,1n | cut -d' ' -f2)
 MUTANT_SELECTED := $(if $(MUTANT),$(filter $(MUTANT:%=%:%),$(MUTANT_ROWS)),$(MUTANT_ROWS))
 MUTANT_JOBS := $(foreach row,$(MUTANT_SELECTED),build/mutants/$(firstword $(subst :, ,$(row))).result)
 
