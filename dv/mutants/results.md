@@ -1,6 +1,54 @@
 # Mutant results
 
-The table was run on commit 87c1a6e with `JOBS=4 bash dv/mutants/run.sh`. Every baseline passed on the unmutated copy.
+Every row of `mutants.tsv` is a one-line fault with the test that must catch
+it. `make mutants` runs the table and `make ci` runs it after the tests, in
+the same job budget. The tests of a row and its baseline run on a copy of the
+committed tree under `build/mutants`, never on `rtl/`.
+
+- Each distinct test first runs once on an unmutated copy (the baseline). A
+  row whose baseline fails is not judged.
+- The row's old text is looked up in the copy, and the match nearest to the
+  recorded line is replaced by the new text. Both builds must still parse with
+  slang.
+- The C++ of every Verilator build in a copy is compiled at -O0, and the
+  builds share a ccache in `build/ccache`, so a copy recompiles only the files
+  that its change touches.
+- Each test runs with a time limit of 600 s (`TIME_LIMIT`).
+
+| result | meaning | CI |
+| --- | --- | --- |
+| killed | the test fails on the copy | passes |
+| survived (waived) | listed in `waived.tsv` with its reason, at most two rows | passes |
+| line gone | the old text is no longer in the file | listed and counted, does not fail |
+| survived | the test passes on the copy | fails |
+| build error, time-out, not run | the row could not be judged | fails |
+
+A row that no longer builds or whose line is gone leaves the table by hand,
+and a replacement is drawn as below.
+
+## Drawing rows
+
+`draw.sh` reads the unit sources at `HEAD`, so the files it draws from must be
+committed. It never changes an existing row, and new rows take the next free
+ids.
+
+- `bash dv/mutants/draw.sh` tops the table up to `CONTROL` control rows and
+  `DATA` data rows (15 each) across all units.
+- `bash dv/mutants/draw.sh rtl/lvt_seq.sv` draws only from the named files.
+  Without counts it adds the rows that the table lacks of each class, so after
+  the row of a gone line is deleted it draws one replacement of the same
+  class from the sequencer.
+- `ADD_CONTROL=1 ADD_DATA=1 bash dv/mutants/draw.sh rtl/lvt_dec_can.sv` adds
+  the given number of rows from the named files, for example for a new unit.
+
+A new row's test is its unit's default. When that script does not compile the
+file, the row takes a unit script under `dv/unit` that names it, and failing
+that the top-level list in `top.list`. After a draw, the new rows are
+committed before they are run.
+
+## Run on the drawn commit
+
+The first run was on commit 87c1a6e, with each row's test running both builds. Every baseline passed on the unmutated copy.
 
 | id | unit | result | test |
 | --- | --- | --- | --- |
@@ -43,8 +91,6 @@ The table was run on commit 87c1a6e with `JOBS=4 bash dv/mutants/run.sh`. Every 
 - m19 (`lvt_bitrec_nco.sv`, `run_q` reset to 1). Bitrec leaves reset in the search mode with no bits left instead of hunting. Every test in `dv/unit/bitrec` commits a configuration before traffic, and after a mid-run reset the epoch is no longer 0, so a restart always clears `run_q` before it can show. Reset must leave the slot hunting, so the missing test is reset followed by enabled UART words on an idle line with epoch 0, which must give no decision. A throwaway probe of that case gave 16 decisions in 40 words with m19 and none without it. At the top level the slot stays disabled until the first commit, so the fault is not visible there.
 - m24 (`lvt_seq.sv`, `loop_src_timer` default 1) is equivalent and waived in `waived.tsv`. We ran `m24.eqy` in a folder holding `gold/rtl` (rtl at the commit) and `gate/rtl` (the same with m24 applied), and its `trig_source_o` and `trig_field_o` partitions were proved by k-induction. The file sets the small build, and the same proof passed with the large build's parameters. No other register reads `loop_src_timer`.
 
-## Follow-up
+## Run in CI
 
-- m19 is killed by `reset_idle` in `dv/unit/bitrec`, which starts from reset with epoch 0 and checks that an idle line gives no decision. The row's test now lists it.
-- m10 is killed by `directed_passed_timeout` in `dv/unit/seq` on the drawn commit (a timeout branch on timer 0 behind an after-window on timer 1 must never fire). The sequencer was rewritten after the draw, so the row's line is gone at the current commit and `run.sh` reports it so. A replacement row has not been drawn yet.
-- The whole table has not been run again on the current commit.
+RESULTS_PLACEHOLDER
