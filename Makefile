@@ -21,24 +21,13 @@ endif
 
 .PHONY: ci lint elab test test-long mutants mutants-ci
 
-# JOB SLOTS
-# with_slots runs a command that keeps $(1) processes busy and writes its wall,
-# user and system seconds to $(3). The recipe gives its own jobserver slot back,
-# takes $(1) slots under a lock so that two wide jobs never hold half of what
-# they need each, and returns all but one at the end. Without a jobserver the
-# command simply runs. The command does not see the jobserver, because the
-# make that Verilator starts would join it and wait for slots held by the
-# command itself.
-define with_slots
-width=$$(( $(1) < $(JOBS) ? $(1) : $(JOBS) )); held=""; \
-fifo=$$(tr ' ' '\n' <<<"$$MAKEFLAGS" | sed -n 's/^--jobserver-auth=fifo://p' | tail -n 1); \
-if [ "$$width" -gt 1 ] && [ -p "$$fifo" ]; then \
-  exec 9<>"$$fifo"; printf + >&9; \
-  { flock 8; while [ $${#held} -lt $$width ]; do read -r -N 1 -u 9 token && held=$$held$$token; done; } \
-    8>build/logs/.slots.lock; \
-  trap 'printf %s "$${held:1}" >&9' EXIT; \
-fi; \
-unset MAKEFLAGS MFLAGS; TIMEFORMAT='%R %U %S'; { time $(2); } 2> $(3)
+# JOB TIMES
+# timed runs a job and writes its wall, user and system seconds to $(2). Every
+# job holds one jobserver slot, although a unit script may keep two processes
+# busy. The job does not see the jobserver, because Verilator and the make it
+# starts would join it and take slots of their own.
+define timed
+unset MAKEFLAGS MFLAGS; TIMEFORMAT='%R %U %S'; { time $(1); } 2> $(2)
 endef
 
 # SUITES
@@ -48,25 +37,25 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 SUITES := top $(UNITS) model xcheck
 
 $(LOGS)/lint-%.status:
-	@$(call with_slots,1,{ verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f rtl/$*.f \
+	@$(call timed,{ verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f rtl/$*.f \
 	  --top-module lvt_top_$* && slang -q -f rtl/$*.f --top lvt_top_$*; } > $(LOGS)/lint-$*.log 2>&1,$(LOGS)/lint-$*.time); \
 	  echo $$? > $@
 
 $(LOGS)/elab-%.status:
 	@mkdir -p build/elab-$*
-	@$(call with_slots,1,LVT_BUILD=$* yosys -q -l build/elab-$*/yosys.log -c syn/elab.tcl \
+	@$(call timed,LVT_BUILD=$* yosys -q -l build/elab-$*/yosys.log -c syn/elab.tcl \
 	  > $(LOGS)/elab-$*.log 2>&1,$(LOGS)/elab-$*.time); echo $$? > $@
 
 $(LOGS)/model.status:
-	+@$(call with_slots,2,bash dv/model/test/run.sh > $(LOGS)/model.log 2>&1,$(LOGS)/model.time); \
+	@$(call timed,bash dv/model/test/run.sh > $(LOGS)/model.log 2>&1,$(LOGS)/model.time); \
 	  echo $$? > $@
 
 $(LOGS)/xcheck.status:
-	+@$(call with_slots,2,$(MAKE) --no-print-directory xcheck > $(LOGS)/xcheck.log 2>&1,$(LOGS)/xcheck.time); \
+	@$(call timed,$(MAKE) --no-print-directory xcheck > $(LOGS)/xcheck.log 2>&1,$(LOGS)/xcheck.time); \
 	  echo $$? > $@
 
 $(LOGS)/%.status:
-	+@$(call with_slots,2,bash dv/unit/$*/run.sh > $(LOGS)/$*.log 2>&1,$(LOGS)/$*.time); \
+	@$(call timed,bash dv/unit/$*/run.sh > $(LOGS)/$*.log 2>&1,$(LOGS)/$*.time); \
 	  echo $$? > $@
 
 include dv/dv.mk

@@ -35,12 +35,12 @@ $(foreach entry,$(TB_ENTRIES),$(eval \
 
 build/tb-large/Vtb_top: $(TB_DEPENDS)
 	@mkdir -p $(@D)
-	+@$(call with_slots,$(TB_JOBS),$(VERILATOR) $(VFLAGS) --Mdir $(@D) -f rtl/large.f $(TB_SOURCES) \
+	@$(call timed,$(VERILATOR) $(VFLAGS) --Mdir $(@D) -f rtl/large.f $(TB_SOURCES) \
 	  > $(@D)/build.log 2>&1,$(@D)/build.time) || { tail -30 $(@D)/build.log; exit 1; }
 
 build/tb-small/Vtb_top: $(TB_DEPENDS)
 	@mkdir -p $(@D)
-	+@$(call with_slots,$(TB_JOBS),$(VERILATOR) $(VFLAGS) +define+LVT_BUILD_SMALL --Mdir $(@D) \
+	@$(call timed,$(VERILATOR) $(VFLAGS) +define+LVT_BUILD_SMALL --Mdir $(@D) \
 	  -f rtl/small.f $(TB_SOURCES) > $(@D)/build.log 2>&1,$(@D)/build.time) \
 	  || { tail -30 $(@D)/build.log; exit 1; }
 
@@ -75,7 +75,7 @@ list-summary:
 ifeq ($(firstword $(MAKEFILE_LIST)),dv/dv.mk)
 BUILDS := large small
 SHELL := bash
-with_slots = TIMEFORMAT='%R %U %S'; { time $(2); } 2> $(3)
+timed = TIMEFORMAT='%R %U %S'; { time $(1); } 2> $(2)
 
 .PHONY: test test-long tb-build run-list
 

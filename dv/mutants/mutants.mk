@@ -2,7 +2,6 @@
 
 MUTANT ?=
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_WIDTH := 2
 
 # Each row as id:hash, the hash naming the baseline of the row's test. Rows
 # of the units with the slowest tests come first.
@@ -17,9 +16,9 @@ $(foreach row,$(MUTANT_SELECTED),$(eval build/mutants/$(firstword $(subst :, ,$(
   build/mutants/base-$(lastword $(subst :, ,$(row))).result))
 
 build/mutants/base-%.result:
-	+@$(call with_slots,$(MUTANT_WIDTH),bash dv/mutants/run.sh base $* > build/mutants/base-$*.log 2>&1,\
+	@$(call timed,bash dv/mutants/run.sh base $* > build/mutants/base-$*.log 2>&1,\
 	  build/mutants/base-$*.time)
 
 build/mutants/%.result:
-	+@$(call with_slots,$(MUTANT_WIDTH),bash dv/mutants/run.sh row $* > build/mutants/$*.log 2>&1,\
+	@$(call timed,bash dv/mutants/run.sh row $* > build/mutants/$*.log 2>&1,\
 	  build/mutants/$*.time)
