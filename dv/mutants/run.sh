@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
 out=build/mutants
-limit=${TIME_LIMIT:-600}
+limit=${TIME_LIMIT:-1800}
 
 if [ ! -s "$table" ]; then
   echo "no mutant table at $table"

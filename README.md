@@ -160,9 +160,11 @@ built yet, with its reason.
   exactly 2^24 run in the bitrec unit test in CI and in `make test-long`,
   which CI does not run. The large build's full counter run to 2^24
   (`wide_limits +FULL`) was not completed.
-- `make ci` took 22 minutes in a clean clone on this machine while other
-  jobs ran, above the ten-minute aim. The top-level list and the unit
-  testbenches are the long parts.
+- `make ci` misses the ten-minute aim. In a clean clone with 8 jobs, at a
+  load average of 14 to 25 from other work, it had passed lint, elab and
+  seven of the nine suites after 24 minutes, with 12 of the 32 top-level runs
+  and the mutant table still running, and it was stopped there. A full run
+  with 2 cores has not been measured.
 - Mutants are not part of CI yet. The sequencer was rewritten after the draw,
   so row m10 no longer finds its line, and no replacement row has been drawn.
   The table has not been run again on the current commit.

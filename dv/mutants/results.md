@@ -13,7 +13,9 @@ committed tree under `build/mutants`, never on `rtl/`.
 - The C++ of every Verilator build in a copy is compiled at -O0, and the
   builds share a ccache in `build/ccache`, so a copy recompiles only the files
   that its change touches.
-- Each test runs with a time limit of 600 s (`TIME_LIMIT`).
+- Each test runs with a time limit of 1800 s (`TIME_LIMIT`). The baseline of
+  `dv/unit/dec/run.sh` ran past 600 s on a loaded machine, most of it in the
+  constraint solver that `randomize()` calls.
 
 | result | meaning | CI |
 | --- | --- | --- |
@@ -93,4 +95,14 @@ The first run was on commit 87c1a6e, with each row's test running both builds. E
 
 ## Run in CI
 
-RESULTS_PLACEHOLDER
+The table has not yet been run to the end on the current commit.
+
+- `make mutants MUTANT=m30` on its own: baseline passed, m30 killed, with
+  `BUILDS=large bash dv/unit/regs/run.sh`.
+- In a `make ci` run that was stopped after 24 minutes, the tree baseline
+  (`BUILDS=large`) passed, and the decoder baseline ran into the time limit,
+  then 600 s, so rows m05, m06 and m13 to m17 were not judged. The other
+  rows had not started.
+
+The tree and register rows now run only the large build. Their kills with
+one build have not been confirmed.
