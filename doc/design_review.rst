@@ -27,7 +27,7 @@ Review of the plan
      - high
      - Three decision lanes in the large build, two in the small one. Decisions
        are kept at least 6 samples apart, and commit refuses ``T - SJW < 6``.
-     - Bitrec unit test ``boundary`` (three decisions in one word at the 15/0 boundary) and its spacing assertion, top-level ``uart_boundary_two`` and ``uart_boundary_three``. The CAN case is not covered yet.
+     - Bitrec unit test ``boundary`` (three decisions in one word at the 15/0 boundary) and its spacing assertion, top-level ``uart_boundary_two`` and ``uart_boundary_three``. The CAN case: bitrec unit test ``can_boundary`` and top-level ``can_boundary_three`` (small build; the large-build run is a known failure of its test count, see the README).
    * - 2
      - CAN data byte 0 == 0x12 AND data byte 1 == 0x34. The first bit of byte 1
        cleared the level of comparator 0, so the AND never fired. SPI word 0
@@ -35,7 +35,7 @@ Review of the plan
      - high
      - A level is cleared only by the next instance that the comparator itself
        selects, or by a frame start or abort.
-     - Tree unit test directed cases (one slot and across slots), model self-test (SPI word 0 AND word 1). CAN, LIN and I2C at the top level are not covered yet.
+     - Tree unit test directed cases (one slot and across slots), model self-test (SPI word 0 AND word 1), tree unit test ``multi_byte``, top-level ``spi_and``, ``can_and`` and ``i2c_and`` in both builds and ``lin_and`` in the small build.
    * - 3
      - Counter limit 2 on an OR of two slots, with events at positions 4 and
        11 of one word. A flag registered in the previous word cannot place the
@@ -67,7 +67,7 @@ Review of the plan
      - high
      - Bitrec hard-syncs on a falling edge after at least nine recessive
        decisions.
-     - Not covered yet (CAN bit recovery is not built).
+     - Bitrec unit test ``can_error`` (back-to-back frames at +3% and -3% with the start of frame in the second and third intermission bits). The top-level ``can_back_to_back`` is a known failure of its stimulus (see the README).
    * - 7
      - Single shot done, comparator changed, ARM. A byte decided before the ARM
        reaches the comparators under the new value and triggers with a
@@ -89,7 +89,7 @@ Review of the plan
      - high
      - The in-word NCO step is written as selects among per-position
        candidates, with the wide count outside the loop.
-     - ``make synth-unit`` (bit recovery alone at the slow corner). The slot still misses 64 MHz (see the README).
+     - ``make synth-unit`` (bit recovery alone at the slow corner). The slot still misses 64 MHz by 0.175 ns (see the README).
    * - 10
      - A self-test with the engine disarmed never exercises triggers, holdoff
        or re-arm, and random 40-bit windows never expire in 65,536 clocks.
@@ -131,15 +131,18 @@ Second review
      - high
      - SDA is captured at the SCL rise and the decision is issued at the next
        SCL fall with that position. A START or STOP before the fall discards it.
-     - Not covered yet (I2C bit recovery is not built). The rule is in the specification and the case in the test plan.
+     - I2C bit recovery unit test in ``dv/unit/dec`` (repeated START right after an SCL rise, STOP after an acknowledged byte), top-level ``i2c_restart_address``.
    * - 14
      - After a CAN error the decoder waits for 11 recessive bits, but with the
        NCO 3% slow only 10 are decided before the next start of frame, so every
        following back-to-back frame is lost.
      - high
-     - After an error the decoder accepts a start of frame after nine
-       recessive decisions, the threshold of the bitrec hard sync.
-     - The CAN decoder takes a start of frame after nine recessive decisions (decoder unit test). End to end it is not covered yet, because CAN bit recovery is not built.
+     - The fix first taken (a start of frame after nine recessive decisions
+       after an error) was returned to the architecture's rule of 11 when the
+       CAN field events were specified. Nine apply only after a frame that
+       ended without error. The case stands as a known issue in the README.
+     - CAN decoder unit test (a frame after an error needs 11 recessive
+       decisions). The lost frame after an error is not covered.
    * - 15
      - Event holdoff of 1 counting the triggering condition: the first counted
        event ends the holdoff on its own sample and also triggers, so every
@@ -171,3 +174,39 @@ Second review
      - A registered ``sample_ready_o`` rises when the internal reset ends, and
        sample 0 is the first sample of the first word accepted with it high.
      - Top-level ``reset_traffic`` (ready after reset, first access after reset).
+
+Found while building
+--------------------
+
+These faults of the specification were found by the model and the tests
+while the CAN, LIN and I2C modes and the slot controllers were built, not by
+a review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 19
+     - A commit wakes a UART slot while its bus is in mid-frame. Hunting takes
+       the next falling edge inside the frame as a start bit and decodes the
+       rest of the frame as a new one.
+     - high
+     - After a restart the first UART frame needs the line high for
+       ``ceil(F x T)`` samples, with ``F`` the frame length in bits.
+     - Bitrec unit test ``uart_restart``, model self-test, top-level
+       ``slot_wake`` and ``slot_sleep``.
+   * - 20
+     - After every commit the first CAN frame is lost. Bit recovery waited for
+       the first falling edge, so the decoder saw no recessive decisions
+       before that frame's start and needs 11.
+     - high
+     - After a restart CAN bit recovery starts a bit at the first sample of
+       the restart word, so an idle bus gives recessive decisions.
+     - Model self-test (CAN first frame after a commit), top-level
+       ``can_stuff_id`` and ``can_and``.
+

@@ -190,9 +190,9 @@ count per protocol on a ``METRIC`` line. Each slot gets only as many frames
 per configuration as fit in 10,000 clocks, so most frames come from short
 periods.
 
-``dv/tests/tests_known.list`` holds tests that fail until parts now being
-built are merged, each with a line that gives the reason. It runs with
-``make -f dv/dv.mk run-list LIST=dv/tests/tests_known.list``.
+``dv/tests/tests_known.list`` holds the tests that fail, each with a line
+that gives the reason, and the README lists them as known issues. It runs
+with ``make -f dv/dv.mk run-list LIST=dv/tests/tests_known.list``.
 
 Every run prints its record latency, timestamp error and re-arm lateness on
 a ``METRIC`` line. ``dv/tests/tests_long.list`` (``make test-long``) has more
@@ -210,17 +210,35 @@ front        levels, edges and output cycle of every line with random glitch len
 bitrec       every decision and marker to the sample against a per-sample reference:
              UART and SPI at random rates with ±3% mismatch, jitter, glitches, bubbles,
              three decisions in one word at the 15/0 boundary, periods of exactly 8 and
-             2^24, SJW clamps, marker overflow
+             2^24, SJW clamps, marker overflow, CAN frames with a stuff bit after the
+             last identifier bit and a stuff error mid-frame, back-to-back CAN frames
+             at ±3% after an error, CAN at 8 samples per bit across word boundaries,
+             LIN breaks of exactly and just under 13 bit periods, a UART restart in
+             mid-frame with its idle wait, restarts from the slot controller
 dec          field-event words of UART, SPI, CAN, LIN and I2C frames with errors,
-             commits mid-frame, resets
+             commits mid-frame, resets; I2C bit recovery against a per-sample
+             reference (START and repeated START in one word, STOP after an
+             acknowledged byte, repeated START after an SCL rise, SCL at the floor)
+can          the CAN decoder against an independent frame builder and destuffing
+             receiver: standard and extended, data and remote frames, DLC 0 to 15,
+             stuff bit after the last identifier bit, stuff, CRC, form and ACK
+             errors, back-to-back frames with the SOF in the second and third
+             intermission bits, a frame after an error, 1 to DECISION_LANES decisions
+             per word
 tree         comparator decisions and levels, condition fire maps and sources, multi-byte
-             AND patterns in one slot and across slots, aborts around the deciding bit
+             AND patterns in one slot and across slots, aborts around the deciding bit,
+             the CAN identifier and I2C address formats
 seq          every branch kind, windows, counters, timers, time and event holdoff,
              SEQ_STEPS and SEQ_STEPS + 1 branches in one word, counter limits 1 to 3 in
-             one word, holdoff expiry on and around a match
+             one word, holdoff expiry on and around a match, slot controllers (wake,
+             sleep, unchanged commit, DISARM), a counter run to 2^24 with ``LONG=1``
 regs         reset values, access types, PSTRB, back-to-back transfers, unmapped
              addresses in both builds, refused commits and ERROR_ADDR, snapshot reads,
-             reset in mid-traffic and an access in the first cycle after reset
+             reset in mid-traffic and an access in the first cycle after reset, W1C
+             collisions, STATUS fields, and the register header's table checked
+             through APB in both builds (reset values, writable bits per strobe,
+             reserved bits, W1C, CTRL, PSLVERR on every unmapped address and missing
+             instance, field ids)
 ===========  ==============================================================================
 
 Mutants
@@ -236,8 +254,9 @@ Planned cases
 These cases are part of the plan and have no test yet, because the parts they
 need are not built.
 
-- I2C: a STOP after an acknowledged byte and a repeated START must not create
-  a data bit, so an in-range comparator on data bytes never fires on them.
+- I2C at the top level: a STOP after an acknowledged byte and a repeated
+  START must not create a data bit, so an in-range comparator on data bytes
+  never fires on them (covered in the I2C bit recovery unit test only).
 - Self-test signatures against the model for several seeds and lengths, a
   session started after traffic has left state behind, and a session with
   input bubbles.

@@ -53,16 +53,26 @@ reference model:
   across word boundaries.
 - Bit recovery with a fractional NCO (8 to 2^24 samples per bit, 1/256 sample
   resolution), hard sync, SJW-clamped soft resync and the 6-sample decision
-  floor, up to 3 (2) decisions per slot per clock. The top-level tests reach
-  65,536 samples per bit, and the bitrec unit test runs frames at exactly
-  2^24.
+  floor, up to 3 (2) decisions per slot per clock. A UART slot restarted by a
+  commit waits for a frame length of idle line before its first frame. The
+  top-level tests reach 65,536 samples per bit, and the bitrec unit test runs
+  frames at exactly 2^24.
 - UART with 5 to 9 data bits, none, even, odd, mark or space parity, 1 or 2
   stop bits, and parity, framing and break errors.
 - SPI with CPOL and CPHA, MSB or LSB first, 4 to 32-bit words, CS polarity,
   word occurrence, CS released mid-word and bit-rate errors.
+- CAN 2.0A and 2.0B with destuffing, CRC-15, form, stuff and ACK errors, the
+  29-bit identifier as one field, and identifier comparators for standard or
+  extended frames. LIN with break detection, sync, protected identifier,
+  classic and enhanced checksums. I2C with START, repeated START and STOP,
+  7-bit and 10-bit addresses, ACK and NACK, and address comparators for
+  either form. The directed top-level tests that pass for these are listed
+  in the test plan, and their random tests are known failures (see Known
+  issues).
 - Four comparators per slot (mask equal, mask not equal, in range, out of
   range), decided bit-serially at the deciding bit, and a two-level AND/OR tree
-  over slots and two qualifiers for each of 8 (4) conditions.
+  over slots and two qualifiers for each of 8 (4) conditions. Multi-byte AND
+  patterns work for SPI, CAN, LIN (small build) and I2C.
 - Setup/hold qualifiers after the operating margin of the BASTION WP4
   deliverable (Measuring Operating Margin) and pulse-width qualifiers.
 - An 8 (4) state sequencer with four branches per state (advance, trigger,
@@ -70,114 +80,147 @@ reference model:
   event counters up to 2^24, timers and holdoff up to 2^40-1 samples, event
   holdoff, single shot, and up to 4 taken branches per clock with a sticky
   overrun beyond that.
+- A local controller per slot (IDLE, RESYNC, RUN) under the sequencer, which
+  holds idle slots, restarts every active slot at a commit, and shows the
+  running slots in `STATUS`.
 - A trigger record of 48-bit timestamp, state, source and field id on
   `trigger_o`, 12 clocks after the word holding the deciding sample.
 - APB4 registers with shadow and active copies, a range check that refuses
   bad commits, a flush on every commit, snapshot reads of the 48-bit
-  timestamps, and an interrupt.
-
-The CAN, LIN and I2C decoders are in the RTL and pass their unit testbench,
-but their bit recovery modes are not built, so a slot set to them decodes
-nothing at the top level (see Known issues).
+  timestamps, and an interrupt. The C header `sw/lvt_regs.h` is checked
+  against the register block through APB in both builds.
 
 ## Measured results
 
 Figures from the top-level tests are printed by every run of `make test`
-(the `METRIC` lines and the per-test summaries in `build/tb-runs`).
+(the `METRIC` lines and the per-test summaries in `build/tb-runs`). The
+synthesis figures come from `make synth-unit`.
 
 | Figure | Target | Measured | Target that measures it |
 | --- | --- | --- | --- |
-| Record latency after the deciding word, no bubble after it | 12 clocks | 12 clocks in every record of every top-level test, both builds, UART at 8 to 65,536 samples per bit and SPI | `make test` |
+| Record latency after the deciding word, no bubble after it | 12 clocks | 12 clocks in every record of every passing top-level test, both builds | `make test` |
 | Timestamp error against the model | 0 samples | 0 samples | `make test` |
-| Re-arm after holdoff expiry | within 2 clocks | 0 clocks late for every re-arm (`holdoff_edge` large: 442 re-arms, 277 with the match in the expiry word) | `make test` |
-| Frames missed at minimum gap with holdoff of SPC samples | none | none of 150 UART and 150 SPI frames per build (`holdoff_gap`) | `make test` |
-| Random frames agreeing with the model | 5,000 per protocol and build | large: 5,000 UART, 5,031 SPI; small: 5,000 UART, 5,000 SPI | `make test` |
-| sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 640 of 640 frames (UART, SPI) | `make xcheck` |
-| Mutants | every one killed or proved equivalent | 27 of 30 killed on the drawn commit, 1 proved equivalent with eqy, 2 killed later by new tests | `make mutants` |
-| 64 MHz at the slow corner, pre-placement | no negative slack | see Known issues | `make synth`, `make synth-unit` |
+| Re-arm after holdoff expiry | within 2 clocks | 0 clocks late for every re-arm (`holdoff_edge` large: 451 re-arms, 290 with the match in the expiry word) | `make test` |
+| Frames missed at minimum gap with holdoff of SPC samples | none | none (`holdoff_gap` small: 300 UART and 300 SPI frames at the minimum gap) | `make test` |
+| Random frames agreeing with the model | 5,000 per protocol and build | UART and SPI: 5,000 or more per protocol and build (`uart_random`, `spi_random`). CAN, LIN, I2C: not measured (see Known issues) | `make test` |
+| sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 each of UART, SPI, I2C, CAN and LIN | `make xcheck` |
+| Mutants | every one killed or proved equivalent | not run on the current RTL (see Known issues) | `make mutants` |
+| 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
 | Self-test stuck-at coverage | at least 90% | not built | |
 
-`make synth` on the large build (Yosys with the slang front end, IHP SG13G2
-standard cells, OpenSTA without placement or parasitics, 15.625 ns clock):
+`make synth-unit` times each unit alone with the large build's parameters
+(Yosys with the slang front end, IHP SG13G2 standard cells, OpenSTA without
+placement or parasitics, 15.625 ns clock). The whole build (`make synth`) was
+not run again after these changes.
 
-| Unit | Cells | Area (µm²) | Setup slack, slow (ns) |
-| --- | --- | --- | --- |
-| lvt_bitrec (4 slots) | 80,208 | 865,750 | -1.033 |
-| lvt_seq | 61,987 | 738,082 | -0.392 |
-| lvt_tree | 63,412 | 673,751 | 6.792 |
-| lvt_regs | 21,378 | 463,745 | 9.656 |
-| lvt_front | 21,028 | 330,660 | 11.071 |
-| decoders, field-event registers, slot glue | 17,625 | 201,994 | 5.506 |
-| lvt_stamp and the rest | 599 | 14,018 | 6.680 |
-| Total | 266,237 | 3,287,998 | WNS -1.033, TNS -77.3 |
+| Unit | Cells | Area (µm²) | Setup slack, slow (ns) | Hold slack, fast (ns) |
+| --- | --- | --- | --- | --- |
+| lvt_bitrec (one slot) | 50,911 | 527,863 | -0.175 | 0.107 |
+| lvt_slot (bit recovery, decoders, field-event register) | 55,333 | 580,223 | -0.380 | 0.107 |
+| lvt_seq | 83,998 | 973,696 | 0.613 | 0.107 |
+| lvt_tree | 64,425 | 723,520 | 4.694 | 0.107 |
+| lvt_front | 21,067 | 330,535 | 8.897 | 0.107 |
+| lvt_regs | 21,406 | 462,341 | 6.750 | 0.107 |
 
-Hold slack is positive at both corners (0.250 ns slow, 0.107 ns fast) and
-the fast corner has no setup violation. No memory is inferred.
+The decoders inside the slot have 2.342 ns (`lvt_dec_async`) and 5.336 ns
+(`lvt_dec_sync`) of slack, and the field-event register 2.138 ns. No memory
+is inferred.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `elab` and `test`. `.ci/run` installs the Debian packages it needs (`sigrok-cli`
-among them) and calls it. Verilator 5.052, slang and Yosys with `read_slang`
-must be on the path.
+The test command is `make ci`, which runs `lint`, `elab` and `test` as one
+set of jobs. `.ci/run` installs the Debian packages it needs (`sigrok-cli`
+and `ccache` among them) and calls it. Verilator 5.052, slang and Yosys with
+`read_slang` must be on the path.
 
 | Target | What it runs |
 | --- | --- |
-| `make ci` | `lint`, `elab`, `test` and `mutants` as one set of jobs on `JOBS` processes (`nproc` by default), longest first, then their reports in that order |
+| `make ci` | `lint`, `elab` and `test` as one set of jobs on `JOBS` processes (`nproc` by default), longest first, then their reports in that order |
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make elab` | Yosys `read_slang` of each build, failing on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit testbenches, the model self-test, the sigrok-cli cross-check and the top-level runs of both builds, with logs in `build/logs` and `build/tb-runs` |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` on its own copy against the row's test, or the rows in `MUTANT="m07 m08"` |
-| `make xcheck` | sigrok-cli cross-check of the model's UART and SPI fields |
+| `make test` | unit testbenches, the model self-test, the sigrok-cli cross-check and the top-level runs of `dv/tests/tests.list` in both builds, with logs in `build/logs` and `build/tb-runs` |
+| `make xcheck` | sigrok-cli cross-check of the model's UART, SPI, I2C, CAN and LIN fields |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` on its own copy against the row's test, or the rows in `MUTANT="m07 m08"` (not in CI) |
 | `make test-long` | the top-level long tier, with frames near 2^24 samples per bit (not in CI) |
-| `make synth` | Yosys synthesis of the large build for IHP SG13G2 and OpenSTA at the slow and fast corners (not in CI) |
+| `make synth-unit` | Yosys synthesis and OpenSTA of bit recovery, slot, sequencer, tree, front end and registers alone, failing below the 1.56 ns kept for wires (not in CI) |
+| `make synth` | the same for the whole large build (not in CI) |
+
+The known failures are in `dv/tests/tests_known.list`, each with its reason,
+and run with `make -f dv/dv.mk run-list LIST=dv/tests/tests_known.list`.
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed, or a feature not
 built yet, with its reason.
 
-- `lvt_bitrec` misses 64 MHz at the slow corner after two rounds of
-  restructuring. `make synth` gives -1.033 ns in the large build (139
-  failing endpoints, pre-placement, no parasitics) and `make synth-unit` gives
-  -0.613 ns for one slot alone, from `u_nco.ending_q` to `u_nco.event_point_q`
-  through about 60 cells of the in-word NCO step.
-- `lvt_seq` misses 64 MHz at the slow corner after two rounds. `make synth` gives -0.392 ns in the large build (58
-  failing endpoints), from `state_o` through the first step and the table
-  lookups to the small counter registers (55 cells).
-- The large build is far larger than the 40,000 cells first estimated
-  (266,237 cells and 3.29 mm² in `make synth`), and the layout target
-  `make pnr` has not been built or run.
-- CAN, LIN and I2C are not available at the top level. Their decoders pass
-  the decoder unit testbench, but bit recovery has no CAN, LIN or I2C mode,
-  their field events are not in the specification, the model or the
-  cross-check, and the comparators do not yet hold a CAN identifier until IDE
-  or an I2C address until its format is known. The I2C decoder's one frame
-  start per word assertion fires when a START and a repeated START fall in one
-  word.
+- `lvt_bitrec` misses 64 MHz at the slow corner. After two rounds of
+  restructuring in an earlier change and two more now (the window after a
+  word's last decision searched in the next word, table-driven windows,
+  registered mode decode, step points from anchors), `make synth-unit` gives
+  -0.175 ns for one slot alone, from `u_nco.period_int_q` to
+  `u_nco.state_high_q` through 59 cells (the phase-table select indexed by
+  the final step count), and -0.380 ns inside `lvt_slot`. The restructure
+  also took one slot from 20,121 to 50,911 cells.
+- `lvt_seq` meets 64 MHz before placement (0.613 ns in `make synth-unit`,
+  from the one-hot chain state to `fresh_q` through 55 cells) but not the
+  1.56 ns kept for wires, after two rounds in an earlier change and two now.
+  The second of these (every state's branches in parallel) gave 0.521 ns and
+  was not kept. The sequencer grew from 62,704 to 83,998 cells.
+- The comparator area was not reduced. A version with per-weight tables of
+  A and B was larger (67,077 cells against 63,480 for `lvt_tree`), because
+  Yosys already shares each lane's masks across a slot's four comparators,
+  and the format rules added about 5,300 cells.
+- The large build is far larger than the 40,000 cells first estimated (the
+  unit figures above add up to roughly 410,000 cells), the whole build was
+  not synthesized again, and the layout target `make pnr` has not been built
+  or run.
+- The CAN, LIN and I2C random tests (`can_random`, `lin_random`,
+  `i2c_random`) stop on the I2C sampler's assertion `I2cEdgesMatchLevels` in
+  a slot set to I2C. We suspect it checks words of the old epoch between a
+  commit and the slot's RESYNC word, where the specification leaves line
+  edges undefined, so the 5,000-frame figures for these protocols are not
+  measured.
+- In `can_stuff_error`, `can_boundary_two`, `can_boundary_three` (large),
+  `can_back_to_back`, `can_id_format` and `lin_and` (large) the model and the
+  design agree on every record, but the test's own count expects frames that
+  start before the decoder's 11 recessive decisions after a commit. The
+  stimulus must leave that idle time, as the UART generators now do.
+- `status_poll` on the small build, seed 46: the model predicts a trigger on
+  a `BITRATE_ERR` event at timestamp 618,893 that the design does not give.
+  The cause has not been found.
+- The testbench's check of the `STATUS` run bits (`+RUN_BITS`) computes them
+  from the register image at the commit, while the bits follow the sequencer
+  output stage, so the runs with it fail. The model's per-word run state is
+  not used by the testbench yet.
+- After a CAN error the decoder needs 11 recessive decisions before the next
+  start of frame, as the architecture asks. A frame that starts in the third
+  intermission bit after an error frame, or at -3% after one, comes after
+  only 9 or 10 decisions and is lost. An earlier change had lowered this to 9
+  after the second review's case, and this change returned to 11.
+- In the large build a false start takes one of the three decision steps of
+  its word, so a word that also holds three real decisions places the last at
+  the first sample of the next word. It needs a one-sample glitch right after
+  a stop bit and edges about 6 samples apart. The model does not have this
+  rule and no test covers it.
 - The self-test (pattern generators, BILBO, MISRs, sessions, signatures and
-  the kyupy coverage run) is not built. `IRQ_STATUS` bit 1 is reserved for it.
+  the kyupy coverage run) is not built, and the slot controllers have no test
+  states yet. `IRQ_STATUS` bit 1 is reserved for it.
+- Mutants are not in CI. `make mutants` runs the table on copies, but the
+  bit recovery and sequencer rewrites removed the lines of several rows, no
+  replacement rows have been drawn, and no full pass has been run on the
+  current RTL.
+- `make ci` misses the ten-minute aim, and the unit runs take 2 to 12
+  minutes each on a loaded machine against their 90-second aim, mostly in
+  C++ compilation. A full run with 2 cores has not been measured.
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
-  exactly 2^24 run in the bitrec unit test in CI and in `make test-long`,
-  which CI does not run. The large build's full counter run to 2^24
-  (`wide_limits +FULL`) was not completed.
-- `make ci` misses the ten-minute aim. In a clean clone with 8 jobs, at a
-  load average of 14 to 25 from other work, it had passed lint, elab and
-  seven of the nine suites after 24 minutes, with 12 of the 32 top-level runs
-  and the mutant table still running, and it was stopped there. A full run
-  with 2 cores has not been measured.
-- Mutants are not part of CI yet. The sequencer was rewritten after the draw,
-  so row m10 no longer finds its line, and no replacement row has been drawn.
-  The table has not been run again on the current commit.
+  exactly 2^24 run in the bitrec unit test and in `make test-long`. The full
+  counter run to 2^24 events took 35 minutes at the top level (`wide_limits
+  +FULL`, large build, in `make test-long`) and about 9 minutes in the
+  sequencer unit test with `LONG=1`.
+- sigrok-cli's can decoder checks neither CRC nor stuffing, so CAN CRC and
+  stuff errors are compared with the generated stream only, and remote frames
+  in the cross-check use DLC 0.
 - There are no `coverage` or `formal` targets yet, and the synthesized netlist
   has not been simulated.
-- `uart_random` in the large build with `+FRAMES=1500` on seed 1 (in
-  `dv/tests/tests_long.list`) fails its final STATUS check: STATUS reads
-  HOLDOFF where the model says ARMED. Every record matched. The testbench
-  compares the live STATUS, which follows the sequencer output stage, with
-  the model's state after the last word pushed, so a re-arm still in the
-  pipeline can make them differ. The check needs to wait for the pipeline to
-  drain, and until that is done this is a testbench fault, not a design one,
-  by our reading.
-- `sw/lvt_regs.h` is not yet checked against the RTL by a test.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
   of about four seconds of samples.
