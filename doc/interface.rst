@@ -741,7 +741,12 @@ Reading ``LAST_TS_LO`` returns the live low word and copies the rest of the same
 record into a holding register, from which ``LAST_TS_HI`` and ``LAST_INFO`` are
 read. ``REARM_TS_LO`` does the same for ``REARM_TS_HI``. The holding registers
 are 0 until the first snapshot. ``STATUS`` and the live words follow the
-sequencer output stage, so they lag the sample port by the pipeline.
+sequencer output stage, so they lag the sample port by the pipeline. A
+``STATUS`` read in clock ``r`` returns the arm state and sequencer state after
+the last word ``W`` whose sequencer result is held in clock ``r``, which is
+from clock ``u + 10`` on, where ``u`` is the clock in which the word after
+``W`` is accepted. A successful commit or a DISARM written in clock ``w``
+shows in ``STATUS`` from clock ``w + 1``.
 ``irq_o`` is ``IRQ_STATUS & IRQ_ENABLE`` reduced by OR, registered.
 ``IRQ_STATUS.SINGLE_TRIGGER`` is set by a trigger in single-shot mode.
 
