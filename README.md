@@ -185,6 +185,10 @@ built yet, with its reason.
   design agree on every record, but the test's own count expects frames that
   start before the decoder's 11 recessive decisions after a commit. The
   stimulus must leave that idle time, as the UART generators now do.
+- `seq_random` on the small build, seed 32, stops on the testbench's
+  20,000,000-clock watchdog. Since the configurations became constrained-random,
+  its sequences draw long holdoffs and the run does not end in time. Every
+  record up to the stop matched the model (211 of 211).
 - `status_poll` on the small build, seed 46: the model predicts a trigger on
   a `BITRATE_ERR` event at timestamp 618,893 that the design does not give.
   The cause has not been found.
