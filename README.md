@@ -188,7 +188,9 @@ built yet, with its reason.
 - `seq_random` on the small build, seed 32, stops on the testbench's
   20,000,000-clock watchdog. Since the configurations became constrained-random,
   its sequences draw long holdoffs and the run does not end in time. Every
-  record up to the stop matched the model (211 of 211).
+  record up to the stop matched the model (211 of 211). The large-build run
+  had not ended after 21 minutes and was moved to the known failures with
+  it, so the top-level random sequencer test is not in CI now.
 - `status_poll` on the small build, seed 46: the model predicts a trigger on
   a `BITRATE_ERR` event at timestamp 618,893 that the design does not give.
   The cause has not been found.
