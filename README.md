@@ -215,9 +215,12 @@ built yet, with its reason.
   bit recovery and sequencer rewrites removed the lines of several rows, no
   replacement rows have been drawn, and no full pass has been run on the
   current RTL.
-- `make ci` misses the ten-minute aim, and the unit runs take 2 to 12
-  minutes each on a loaded machine against their 90-second aim, mostly in
-  C++ compilation. A full run with 2 cores has not been measured.
+- `make ci` misses the ten-minute aim. `.ci/run` in a clean clone with an
+  empty HOME took 1,886 s (31 minutes) with 8 jobs, at a load average of 8
+  to 15 from other work, with the two `seq_random` runs that are now known
+  failures still in the list. The unit runs take 2 to 12 minutes each on a
+  loaded machine against their 90-second aim, mostly in C++ compilation. A
+  full run with 2 cores has not been measured.
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
   exactly 2^24 run in the bitrec unit test and in `make test-long`. The full
   counter run to 2^24 events took 35 minutes at the top level (`wide_limits
