@@ -724,10 +724,10 @@ Offset   Name            Access  Fields
 0x008    BUILD1          RO      [7:0] NUM_COUNTERS, [15:8] NUM_TIMERS, [23:16] NUM_CONDITIONS, [31:24] DECISION_LANES
 0x00C    CTRL            W1      [0] ARM, [1] DISARM
 0x010    MODE            SH      [0] SINGLE_SHOT
-0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state while ARMED, else 0, [11:8] bit 8 + s is 1 while slot s is in RUN
+0x014    STATUS          RO      [1:0] arm state (0 DISARMED, 1 ARMED, 2 HOLDOFF, 3 DONE), [6:4] sequencer state while ARMED, else 0, [11:8] bit 8 + s is 1 while slot s is in RUN, [12] SELF_TEST while a session runs
 0x018    ERROR           W1C     [0] COMMIT_REFUSED, [1] OVERRUN
 0x01C    ERROR_ADDR      RO      [11:0] lowest failing address of the last refused commit
-0x020    IRQ_STATUS      W1C     [0] SINGLE_TRIGGER, [2] COMMIT_REFUSED (bit 1 is kept for the self-test)
+0x020    IRQ_STATUS      W1C     [0] SINGLE_TRIGGER, [1] SELF_TEST, [2] COMMIT_REFUSED
 0x024    IRQ_ENABLE      RW      same bits as IRQ_STATUS
 0x028    TRIG_COUNT      RO      triggers since reset, wrapping
 0x030    LAST_TS_LO      RO      timestamp [31:0] of the last trigger (read takes a snapshot)
@@ -735,6 +735,13 @@ Offset   Name            Access  Fields
 0x038    LAST_INFO       RO      from the snapshot: [2:0] state, [6:4] source, [13:8] field, [31] valid
 0x040    REARM_TS_LO     RO      timestamp [31:0] of the last re-arm sample (read takes a snapshot)
 0x044    REARM_TS_HI     RO      from the snapshot: [15:0] timestamp [47:32], [31] valid
+0x060    BIST_CTRL       W1      [0] START
+0x064    BIST_CFG        RW      [0] SESSION (0 SLOT, 1 TREE)
+0x068    BIST_LEN        RW      [16:0] words in the session (reset 65,536)
+0x06C    BIST_SEED       RW      [31:0] seed (reset 1)
+0x070    BIST_STATUS     RO      [0] BUSY, [1] DONE (a session ended since the last START), [2] SESSION of the last START
+0x080    BIST_SIG_FE0    RO      signature of slot 0, SLOT session (0x080 + 4*s for slot s)
+0x090    BIST_SIG_REC    RO      signature of the record MISR, TREE session
 =======  ==============  ======  ====================================================================
 
 Reading ``LAST_TS_LO`` returns the live low word and copies the rest of the same
@@ -853,22 +860,238 @@ Id     Name                 Kind    Meaning
 Self-test
 ---------
 
-Not built yet. The rules below are fixed so that the design, the model and
-the tests follow them when it is built.
+The self-test follows the concurrent BIST scheme of "Estimating Test Cost
+During Data Path and Controller Synthesis with Low Power Overhead" (Sections
+2.1 and 3). A session has the three phases of that scheme. First the pattern
+generators take their seeds and the compressors are cleared. Then the session
+runs for ``BIST_LEN`` words. Then the signatures are shifted out into
+registers that software reads. There are two kinds of session, selected by
+``BIST_CFG.SESSION``.
 
-- A session runs the three phases of the concurrent BIST scheme in
-  "Estimating Test Cost During Data Path and Controller Synthesis with Low
-  Power Overhead" (Section 3): generators are set to a nonzero seed and
-  compressors to a known state, the session runs for a counted length, and
-  the signatures are shifted out into registers that software reads.
-- At the start of a session every slot, comparator, condition, sequencer and
-  pipeline register is set to a fixed state, so the signatures do not depend
-  on earlier traffic.
-- During a session the self-test controller makes its own word valid on every
-  clock and ``sample_valid_i`` is ignored, so the signatures do not depend on
-  input bubbles.
-- ``trigger_o``, ``record_o`` and ``irq_o`` are held off during a session, and
-  ARM or DISARM writes answer ``pslverr_o``.
+==========  ====  ============================================  =============================================
+Session     Code  Patterns                                      Compressor and signatures
+==========  ====  ============================================  =============================================
+SLOT        0     line generator at each slot's line input,     field-event register of each slot as a MISR,
+                  slots run the active configuration            ``BIST_SIG_FE(s)``
+TREE        1     field-event register of each slot as a        record MISR on the sequencer result,
+                  generator, qualifier events and the tree and  ``BIST_SIG_REC``
+                  sequencer configuration from generators
+==========  ====  ============================================  =============================================
+
+The field-event register is the BILBO. It has four modes: normal, generator
+(TREE session), MISR (SLOT session) and shift (signature phase). A session
+writes only its own signature registers, and the others keep their values.
+
+Start and end
+  - A write of ``BIST_CTRL.START`` in clock ``w`` starts a session when no
+    session runs and ``BIST_LEN`` is 1 to 65,536. Otherwise it answers
+    ``pslverr_o`` and changes nothing. The session takes ``BIST_CFG``,
+    ``BIST_LEN`` and ``BIST_SEED`` as they are in clock ``w``.
+  - The session begins with a commit without a shadow copy: the epoch
+    changes, every word in flight is dropped, and every slot, comparator,
+    condition and the sequencer restart at the first word of the session. The
+    sequencer runs armed in normal mode with single shot off.
+  - From clock ``w + 1`` until the session ends, ``sample_i`` and
+    ``sample_valid_i`` are ignored and the self-test controller makes its own
+    words. It makes one valid word per clock, except in the gaps that the
+    TREE session puts between its configurations. No word is ever accepted
+    from the sample port in that time.
+  - ``trigger_o`` and ``irq_o`` stay low, and ``record_o`` keeps its value.
+    Words of a session advance neither the timestamp nor ``TRIG_COUNT``, and
+    they change neither ``LAST_*`` nor ``REARM_*``.
+  - A ``CTRL`` write with ARM or DISARM set answers ``pslverr_o`` and changes
+    nothing (``ERROR`` and ``IRQ_STATUS`` included). Shadow registers and the
+    ``BIST_CFG``, ``BIST_LEN`` and ``BIST_SEED`` registers can be written,
+    and take effect at the next commit or session.
+  - When the signatures are in their registers, ``BIST_STATUS.DONE`` and
+    ``IRQ_STATUS.SELF_TEST`` are set and ``BIST_STATUS.BUSY`` clears. The
+    engine is then DISARMED with every slot IDLE, and the active configuration
+    is the one before the session. Software arms again with ``CTRL.ARM``.
+
+Generators
+  Every generator is a 32-bit Galois LFSR with the step
+  ``s' = (s >> 1) ^ (s[0] ? 32'h8020_0003 : 0)`` (maximal length). A
+  generator gives one 32-bit word ``R`` per word that it serves, and then
+  advances by 32 steps. Generator ``i`` starts from ``BIST_SEED ^ C(i)``, or
+  from ``C(i)`` when that is 0, where ``C(i) = 32'h9E37_79B9 * (i + 1)``
+  modulo 2^32.
+
+  ====  ========================================  ============
+  i     Generator                                 ``C(i)``
+  ====  ========================================  ============
+  0-3   line generator of slot ``i``              9E37_79B9, 3C6E_F372, DAA6_6D2B, 78DD_E6E4
+  4-7   field generator of slot ``i - 4``         1715_609D, B54C_DA56, 5384_540F, F1BB_CDC8
+  8     qualifier generator                       8FF3_4781
+  9     configuration generator                   2E2A_C13A
+  ====  ========================================  ============
+
+  Generators of slots that the build lacks do not exist and take no words.
+
+Line generator (SLOT session)
+  Each slot's three lines (clock, data, select) come from its line generator
+  in place of the crossbar. They are the lines after inversion, and the
+  glitch filter and the qualifiers play no part. Every line is 1 before the
+  first word. For each word, with ``R`` from the slot's line generator, line
+  ``l`` (0 clock, 1 data, 2 select) toggles when ``R[2l] & R[2l+1]`` is 1, at
+  position ``p = R[4+4l +: 4] mod SPC``. Its level is the previous level at
+  positions below ``p`` and the inverted level from ``p`` on. The edges are
+  those of the front: an edge at every position whose level differs from the
+  level of the position before (the last position of the previous word for
+  position 0).
+
+  The slots run the active configuration, so software commits the protocols
+  and rates to test before the session. A slot that is OFF gives empty words.
+
+Field generator (TREE session)
+  In a TREE session the field-event register of each slot loads, for every
+  valid word, a word from its field generator in place of the decoders. The
+  generator keeps one open instance (field, occurrence, width, bit order and
+  next weight). With ``L = DECISION_LANES``, ``S = floor(SPC / L)`` (5 in the
+  large build, 4 in the small one) and ``R`` from the slot's field generator:
+
+  ===========  ================================================================
+  Bits of R    Use
+  ===========  ================================================================
+  ``[1:0]``    ``n = min(R[1:0], L)`` lanes are used, lanes 0 to ``n-1``
+  ``[2+i]``    bit value of lane ``i``
+  ``[13:5]``   lane ``i`` carries an error when ``R[5+i] & R[8+i] & R[11+i]``
+  ``[19:14]``  position of lane ``i`` is ``i*S + R[14+2i +: 2]``
+  ``[21:20]``  marker 0 is present when both are 1
+  ``[23:22]``  marker 0 sits at position ``g0*S``, ``g0 = min(R[23:22], L-1)``
+  ``[24]``     marker 0 is a frame start (1) or an abort (0)
+  ``[25]``     marker 0 carries the event id ``I2C_START`` (frame start) or
+               ``SPI_CS_ABORT`` (abort), else ``FIELD_NONE``
+  ``[26]``     marker 1 is present when marker 0 is and ``g0 < L-1``, at
+               position ``(L-1)*S`` with ``FIELD_NONE``
+  ``[27]``     marker 1 is a frame start (1) or an abort (0)
+  ``[30:28]``  instance table entry for instances opened in this word
+  ``[31]``     occurrence (0 or 1) of instances opened in this word
+  ===========  ================================================================
+
+  - A marker closes the open instance, so the first used lane at or after its
+    position opens a new one. The first word of every configuration period
+    also starts with no open instance.
+  - Lanes are taken in order. A used lane without an open instance opens one
+    from the table below, with ``first`` set. Its bits follow in arrival
+    order: weights ``width-1`` down to 0 when MSB first, else 0 up to
+    ``width-1``. The lane carries ``valid``, the instance's field, occurrence,
+    ``width_m1`` and ``msb_first``, its weight and value, and ``last`` on the
+    final bit, which closes the instance.
+  - A lane's error has the id ``E[{R[2+i], R[31]}]``.
+  - Every field that the lane or marker does not carry is 0, and unused lanes
+    and absent markers are all 0.
+
+  =====  ===================  =====  =========
+  Entry  Field                Width  Order
+  =====  ===================  =====  =========
+  0      ``UART_DATA``        8      LSB first
+  1      ``SPI_WORD``         32     MSB first
+  2      ``I2C_DATA``         8      MSB first
+  3      ``LIN_PID``          8      LSB first
+  4      ``CAN_DLC``          4      MSB first
+  5      ``CAN_CRC``          15     MSB first
+  6      ``UART_PARITY``      1      LSB first
+  7      ``SPI_WORD``         12     LSB first
+  =====  ===================  =====  =========
+
+  ``E`` is (``UART_FRAME_ERR``, ``CAN_STUFF_ERR``, ``LIN_CHECKSUM_ERR``,
+  ``BITRATE_ERR``) for index 0 to 3.
+
+Qualifier generator (TREE session)
+  For every valid word at the tree, with ``R`` from the qualifier generator,
+  qualifier ``q`` has an event when ``R[2q] & R[2q+1]``, at position
+  ``R[4+4q +: 4] mod SPC``. These events replace the qualifier inputs of the
+  tree.
+
+Test configurations (TREE session)
+  The session is cut into periods of 4,096 words (the last one can be
+  shorter). Each period runs one test configuration, which drives the
+  configuration inputs of the tree and the sequencer through test-point
+  multiplexers. Before each period the controller takes ``N`` words from the
+  configuration generator and the pipeline drains, with no valid word. The
+  period then starts as a commit of that configuration: comparator levels and
+  instances clear, the sequencer enters state 0 armed with counters, timers
+  and holdoff clear, and the first word of the period is sample 0.
+
+  The words go to the items in this order, one word per item or three for a
+  comparator: the comparators (slot 0 comparator 0 to 3, then slot 1, and so
+  on, each ``X0``, ``X1``, ``X2``), the conditions, the branches (state 0
+  branch 0 to 3, then state 1, and so on), the counters, the timers and the
+  holdoff. ``N`` is 95 in the large build and 48 in the small one. Fields of
+  instances that the build lacks are 0.
+
+  ==========  =====================================================================
+  Item        Fields from its word ``X``
+  ==========  =====================================================================
+  Comparator  enable ``X0[0] | X0[1]``, kind ``X0[3:2]``, field ``F[X0[7:4]]``,
+              any occurrence ``X0[8]``, occurrence ``X0[10:9]``, format
+              ``X0[11]``, ``A = X1 & M``, ``B = X2 & M`` with ``M`` 0xF, 0xFF,
+              0xFFFF or 0xFFFF_FFFF for ``X0[13:12]`` 0 to 3
+  Condition   enable ``X[0] | X[1]``, top AND ``X[2]``, slot mask ``X[7:4]``,
+              qualifier mask ``X[9:8]``, slot AND ``X[13:10]``, comparator mask
+              of slot ``s`` ``X[16+4s +: 4]``
+  Branch      enable ``X[0] | X[1]``, kind ``X[3:2]``, index ``X[6:4]`` modulo
+              the count of its kind (conditions, counters or timers), window
+              ``X[9:8]``, window timer ``X[10]`` modulo ``NUM_TIMERS``, action
+              ``X[13:12]``, target ``X[18:16]`` modulo ``NUM_STATES``. A kind,
+              window or action of 3 reads as 0.
+  Counter     state ``X[2:0]``, condition ``X[6:4]``, limit ``X[11:8] + 1``
+  Timer       state ``X[2:0]``, length ``SPC + X[15:8]``
+  Holdoff     by events ``X[0]``, condition ``X[6:4]``, length
+              ``SPC + X[15:8]``, events ``X[19:16] + 1``
+  ==========  =====================================================================
+
+  States and conditions are taken modulo ``NUM_STATES`` and
+  ``NUM_CONDITIONS``, so every test configuration passes the commit ranges.
+  ``F`` is, for index 0 to 15: ``UART_DATA``, ``SPI_WORD``, ``I2C_DATA``,
+  ``LIN_PID``, ``CAN_DLC``, ``CAN_CRC``, ``UART_PARITY``, ``SPI_WORD``,
+  ``I2C_START``, ``SPI_CS_ABORT``, ``UART_FRAME_ERR``, ``CAN_STUFF_ERR``,
+  ``LIN_CHECKSUM_ERR``, ``BITRATE_ERR``, ``CAN_ID``, ``I2C_ADDR``.
+
+Compressors
+  A MISR of width ``W`` starts at 0 and takes one input vector ``V`` per valid
+  word: ``S' = (S << 1) ^ (S[W-1] ? 'h1B : 0) ^ V``, truncated to ``W`` bits
+  (``x^W + x^4 + x^3 + x + 1``).
+
+  - Field-event MISR (SLOT session), one per slot. ``V`` is the word that the
+    decoders deliver to the register, as ``{marker[1], marker[0], lane[L-1],
+    ..., lane[0]}`` with each element packed as its ``lvt_pkg`` type, after
+    clearing the parts that it does not carry: a lane without ``valid`` has
+    every field bit cleared (``field`` to ``msb_first``), a lane without
+    ``err_valid`` has ``err_field`` cleared, a lane with neither has ``pos``
+    cleared, and an absent marker is all 0. ``W`` is ``36 * L + 26``, 134 in
+    the large build and 98 in the small one.
+  - Record MISR (TREE session). ``W`` is 64 and ``V`` is the sequencer result
+    of each valid word of the current period, zero-extended:
+
+    ============  ==============================================================
+    Bits          Value after the word
+    ============  ==============================================================
+    ``[1:0]``     arm state (1 ARMED, 2 HOLDOFF)
+    ``[4:2]``     sequencer state when ARMED, else 0
+    ``[5]``       a trigger in the word
+    ``[9:6]``     trigger position, else 0
+    ``[12:10]``   trigger state, else 0
+    ``[15:13]``   trigger source, else 0
+    ``[21:16]``   trigger field id, else 0
+    ``[22]``      a re-arm sample in the word
+    ``[26:23]``   re-arm position, else 0
+    ``[27]``      the word would take more than 4 branches (see Steps per word)
+    ``[43:28]``   fire fold: bit ``28 + p`` is the XOR over every condition of
+                  its fire bit at position ``p``, for ``p < SPC``
+    ============  ==============================================================
+
+Signatures
+  After the last word has been compressed, each MISR shifts its state out,
+  most significant bit first, into its 32-bit signature register ``G``, which
+  starts at 0: ``G' = ((G << 1) | b) ^ (G[31] ? 32'h04C1_1DB7 : 0)`` for each
+  bit ``b``. This takes ``W`` clocks. A slot that the build lacks reads 0.
+
+The per-slot controllers put every slot of the build in the TEST state (code
+3) for the whole session: the slot is enabled for every word and restarts at
+the first word of the session and of every period. ``STATUS.RUN`` reads 0
+during a session. The first word after a session can only come from the
+sample port, and every slot stays IDLE until the next commit.
 
 Limits
 ------
@@ -876,7 +1099,7 @@ Limits
 - A qualifier reports one event per word.
 - A slot reports 2 markers per word.
 - The sequencer takes 4 branches per word (see Steps per word).
-- The self-test is not built yet.
+- A self-test session runs 1 to 65,536 words.
 
 Unit interfaces
 ---------------
@@ -914,6 +1137,39 @@ Unit               Inputs                                                       
 ``lvt_regs``       APB, status from ``lvt_seq`` and ``lvt_stamp``                   --           active configuration, ``epoch_o``, ``commit_o``, ``disarm_o``,
                                                                                                  ``single_shot_o``, ``irq_o``
 =================  ===============================================================  ===========  ==================================================================
+
+Self-test signals. ``lvt_bist`` holds the session controller, the
+generators, the configuration loader, the record MISR and the signature
+registers. The field-event register of each slot holds its own BILBO.
+
+========================  ==============  ========================================================
+Signal                    From, to        Meaning
+========================  ==============  ========================================================
+``bist_start``            regs, bist      accepted ``BIST_CTRL.START`` write, clock ``w``
+``bist_session``,         regs, bist      ``BIST_CFG``, ``BIST_LEN`` and ``BIST_SEED``
+``bist_length``,
+``bist_seed``
+``bist_busy``             bist, regs      from ``w + 1`` until the clock of ``bist_done``
+``bist_done``             bist, regs      one clock, signatures are in their registers
+``bist_sig_fe[s]``,       bist, regs      signature registers
+``bist_sig_rec``
+``bist_commit``           bist, regs      one clock: epoch change and ``commit_o`` without a shadow
+                                          copy, before the first word of the session and of every
+                                          TREE period, always while ``bist_busy``
+``bist_end``              bist, regs      one clock with ``bist_done``: epoch change and
+                                          ``disarm_o``
+``test_word``             bist, front     cycle 0: the controller's word is valid; ``sample_i`` and
+                                          ``sample_valid_i`` are ignored while ``bist_busy``
+``test``                  bist, seq       session running: controllers in TEST, single shot off
+``test_word`` delayed     top, stamp      cycle 11: the word at the stamp input is a session word
+``line_*`` override       bist, slot      cycle 4: generator lines (SLOT session)
+``fe_mode``, generator    bist, slot      cycle 7: BILBO mode, generator word (TREE session)
+word, serial out
+``qual_*`` override       bist, tree      cycle 7: qualifier events (TREE session)
+test configuration        bist, top       comparators, conditions, branches, counters, timers,
+                                          holdoff, selected at the tree and sequencer ports
+``step_overrun``          seq, bist       cycle 11: the word would take more than 4 branches
+========================  ==============  ========================================================
 
 - ``commit_o`` and ``disarm_o`` are combinational pulses in the clock in which
   the ARM or DISARM write completes. The active configuration and ``epoch_o``
