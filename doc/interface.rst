@@ -1085,7 +1085,8 @@ Signatures
   After the last word has been compressed, each MISR shifts its state out,
   most significant bit first, into its 32-bit signature register ``G``, which
   starts at 0: ``G' = ((G << 1) | b) ^ (G[31] ? 32'h04C1_1DB7 : 0)`` for each
-  bit ``b``. This takes ``W`` clocks. A slot that the build lacks reads 0.
+  bit ``b``. This takes ``W`` clocks. ``BIST_SIG_FE`` of a slot that the build
+  lacks answers ``pslverr_o``, as for every missing instance.
 
 The per-slot controllers put every slot of the build in the TEST state (code
 3) for the whole session: the slot is enabled for every word and restarts at
