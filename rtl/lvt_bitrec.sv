@@ -61,7 +61,7 @@ module lvt_bitrec
   logic enable_q, restart_q, restart;
   logic [SPC-1:0] data_level_q, data_edge_q, hunt_edge_q, sync_edge_q;
   logic [SPC-1:0] clock_level_q, clock_edge_q;
-  logic clock_last_q, data_last_q;
+  logic clock_last, data_last;
   logic [SPC-1:0] take_q, assert_q, release_q;
   logic [SPC-1:0] select_active, clock_active, data_fall, hunt_ok;
   logic rising_clock, break_valid;
@@ -137,16 +137,12 @@ module lvt_bitrec
     end
   end
 
-  // I2C line history
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clock_last_q <= 1'b0;
-      data_last_q  <= 1'b0;
-    end else if (enable_q && tag_q.valid) begin
-      clock_last_q <= clock_level_q[SPC-1];
-      data_last_q  <= data_level_q[SPC-1];
-    end
-  end
+  // I2C LINE HISTORY
+  // The sample before position 0 is recovered from the front's edge there. It
+  // then follows the channel history across idle words and line changes, which
+  // a register of our own would miss while the slot is held.
+  assign clock_last = clock_level_q[0] ^ clock_edge_q[0];
+  assign data_last  = data_level_q[0] ^ data_edge_q[0];
 
   // DECISIONS AND MARKERS OF EACH MODE
   decision_t [DECISION_LANES-1:0] nco_decision, spi_decision, i2c_decision;
@@ -202,8 +198,8 @@ module lvt_bitrec
       .scl_edge_i(clock_edge_q),
       .sda_level_i(data_level_q),
       .sda_edge_i(data_edge_q),
-      .scl_last_i(clock_last_q),
-      .sda_last_i(data_last_q),
+      .scl_last_i(clock_last),
+      .sda_last_i(data_last),
       .decision_o(i2c_decision),
       .marker_o(i2c_marker)
   );
