@@ -1,5 +1,6 @@
 rtl/lvt_pkg.sv
 rtl/lvt_regs_pkg.sv
+rtl/lvt_bist_pkg.sv
 +incdir+rtl
 rtl/lvt_rst_sync.sv
 rtl/lvt_glitch.sv
@@ -28,6 +29,10 @@ rtl/lvt_seq_first.sv
 rtl/lvt_seq_slot_ctrl.sv
 rtl/lvt_seq.sv
 rtl/lvt_stamp.sv
+rtl/lvt_bist_line.sv
+rtl/lvt_bist_field.sv
+rtl/lvt_bist_load.sv
+rtl/lvt_bist.sv
 rtl/lvt_regs_check.sv
 rtl/lvt_regs_cfg.sv
 rtl/lvt_regs.sv

@@ -14,6 +14,8 @@ module lvt_front
     input  logic      [ NUM_CHANNELS-1:0][     SPC-1:0]          sample_i,
     input  logic                                                 sample_valid_i,
     input  logic                                                 sample_ready_i,
+    input  logic                                                 test_busy_i,     // port ignored
+    input  logic                                                 test_word_i,     // self-test word
     input  logic      [       EpochW-1:0]                        epoch_i,
     input  logic      [ NUM_CHANNELS-1:0][ GlitchW-1:0]          glitch_i,
     input  slot_cfg_t [    NUM_SLOTS-1:0]                        slot_cfg_i,
@@ -30,20 +32,27 @@ module lvt_front
   typedef logic [NUM_CHANNELS-1:0][SPC-1:0] word_t;
 
   // INPUT REGISTER (CYCLE 1)
+  // A self-test word carries no samples. The slots and the tree take their
+  // patterns from the self-test controller, so the last port word stays put.
+  logic      port_accept;
   logic      accept;
   word_tag_t input_tag_q;
+  logic      input_test_q;
   word_t     input_q;
 
-  assign accept = sample_valid_i && sample_ready_i;
+  assign port_accept = sample_valid_i && sample_ready_i && !test_busy_i;
+  assign accept      = port_accept || test_word_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      input_tag_q <= '0;
-      input_q     <= '0;
+      input_tag_q  <= '0;
+      input_test_q <= 1'b0;
+      input_q      <= '0;
     end else begin
       input_tag_q.valid <= accept;
       input_tag_q.epoch <= epoch_i;
-      if (accept) begin
+      input_test_q      <= test_word_i;
+      if (port_accept) begin
         input_q <= sample_i;
       end
     end
@@ -51,20 +60,28 @@ module lvt_front
 
   // HELD WORD (CYCLE 2)
   // The held word leaves only when the next accepted word reaches the input
-  // register, because its last samples need that word's look-ahead.
+  // register, because its last samples need that word's look-ahead. A
+  // self-test word needs no look-ahead and leaves after one clock, so the
+  // last word of a session or of a test period does not wait.
   word_tag_t held_tag_q;
+  logic      held_test_q;
   word_t     held_q;
   logic      release_word;
 
-  assign release_word = input_tag_q.valid && held_tag_q.valid;
+  assign release_word = held_tag_q.valid && (input_tag_q.valid || held_test_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_tag_q <= '0;
-      held_q     <= '0;
+      held_tag_q  <= '0;
+      held_test_q <= 1'b0;
+      held_q      <= '0;
     end else if (input_tag_q.valid) begin
-      held_tag_q <= input_tag_q;
-      held_q     <= input_q;
+      held_tag_q  <= input_tag_q;
+      held_test_q <= input_test_q;
+      held_q      <= input_q;
+    end else if (release_word) begin
+      held_tag_q.valid <= 1'b0;
+      held_test_q      <= 1'b0;
     end
   end
 
@@ -217,6 +234,7 @@ module lvt_front
   `LVT_ASSERT(AtMostFourInFlight, in_flight <= 4)
   `LVT_ASSERT(TagsInOrder, line_tag_q.valid |-> line_tag_q.epoch == ring_q[emitted_q[RingW-1:0]])
   `LVT_ASSERT(ReleaseNeedsHeldWord, filt_tag_q.valid |-> $past(held_tag_q.valid))
+  `LVT_ASSERT(TestWordOnlyBusy, test_word_i |-> test_busy_i)
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel_check
     `LVT_ASSERT(GlitchLengthLegal, 32'(glitch_i[ch]) <= SPC)
   end

@@ -1,6 +1,7 @@
 // One decoder slot: bit recovery, both decoders and the field-event register.
 module lvt_slot
   import lvt_pkg::*;
+  import lvt_bist_pkg::*;
 #(
     parameter int unsigned SPC            = 16,
     parameter int unsigned DECISION_LANES = 3
@@ -16,12 +17,28 @@ module lvt_slot
     input  word_tag_t                                tag_i,
     input  logic       [      NumLines-1:0][SPC-1:0] level_i,
     input  logic       [      NumLines-1:0][SPC-1:0] edge_i,
+    // Self-test
+    input  logic                                     line_override_i,  // static in a session
+    input  logic       [      NumLines-1:0][SPC-1:0] test_level_i,
+    input  logic       [      NumLines-1:0][SPC-1:0] test_edge_i,
+    input  fe_mode_e                                 fe_mode_i,
+    input  logic                                     fe_step_i,
+    input  fe_lane_t   [DECISION_LANES-1:0]          fe_gen_lane_i,
+    input  fe_marker_t [    NumMarkers-1:0]          fe_gen_marker_i,
+    output logic                                     fe_serial_o,
     output word_tag_t                                fe_tag_o,
     output fe_lane_t   [DECISION_LANES-1:0]          fe_lane_o,
     output fe_marker_t [    NumMarkers-1:0]          fe_marker_o
 );
 
   `include "lvt_assert.svh"
+
+  // LINE OVERRIDE
+  logic [NumLines-1:0][SPC-1:0] level;
+  logic [NumLines-1:0][SPC-1:0] line_edge;
+
+  assign level     = line_override_i ? test_level_i : level_i;
+  assign line_edge = line_override_i ? test_edge_i : edge_i;
 
   // BIT RECOVERY
   word_tag_t                      bit_tag;
@@ -38,8 +55,8 @@ module lvt_slot
       .restart_i (restart_i),
       .cfg_i     (cfg_i),
       .tag_i     (tag_i),
-      .level_i   (level_i),
-      .edge_i    (edge_i),
+      .level_i   (level),
+      .edge_i    (line_edge),
       .tag_o     (bit_tag),
       .decision_o(decision),
       .marker_o  (marker)
@@ -131,14 +148,19 @@ module lvt_slot
   lvt_fe_reg #(
       .DECISION_LANES(DECISION_LANES)
   ) u_fe_reg (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .tag_i   (bit_tag),
-      .lane_i  (lane),
-      .marker_i(fe_marker),
-      .tag_o   (fe_tag_o),
-      .lane_o  (fe_lane_o),
-      .marker_o(fe_marker_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tag_i       (bit_tag),
+      .lane_i      (lane),
+      .marker_i    (fe_marker),
+      .mode_i      (fe_mode_i),
+      .step_i      (fe_step_i),
+      .gen_lane_i  (fe_gen_lane_i),
+      .gen_marker_i(fe_gen_marker_i),
+      .serial_o    (fe_serial_o),
+      .tag_o       (fe_tag_o),
+      .lane_o      (fe_lane_o),
+      .marker_o    (fe_marker_o)
   );
 
   // ASSERTIONS

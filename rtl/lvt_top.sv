@@ -1,6 +1,7 @@
 // Top level of the trigger engine, parameterized for every build.
 module lvt_top
   import lvt_pkg::*;
+  import lvt_bist_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS   = 16,
     parameter int unsigned SPC            = 16,
@@ -89,6 +90,32 @@ module lvt_top
   logic         [     NUM_SLOTS-1:0]                     slot_restart;
   logic         [     NUM_SLOTS-1:0]                     slot_run;
 
+  // Self-test control
+  logic                                                  bist_start;
+  logic                                                  bist_session;
+  logic         [       LengthW-1:0]                     bist_length;
+  logic         [          GenW-1:0]                     bist_seed;
+  logic                                                  bist_busy;
+  logic                                                  bist_done;
+  logic                                                  bist_commit;
+  logic                                                  bist_end;
+  logic         [     NUM_SLOTS-1:0][          SigW-1:0] bist_sig_fe;
+  logic         [          SigW-1:0]                     bist_sig_rec;
+  logic                                                  test_word;
+  logic                                                  test_session;
+  logic                                                  stamp_word;
+  logic                                                  step_overrun;
+  logic                                                  unused_bist;
+
+  // Register and sequencer ports of the self-test are not there yet.
+  assign bist_start   = 1'b0;
+  assign bist_session = 1'b0;
+  assign bist_length  = '0;
+  assign bist_seed    = '0;
+  assign step_overrun = 1'b0;
+  assign unused_bist  = ^{bist_done, bist_commit, bist_end, bist_sig_fe, bist_sig_rec, test_session,
+                          stamp_word};
+
   lvt_regs #(
       .NUM_CHANNELS  (NUM_CHANNELS),
       .SPC           (SPC),
@@ -154,6 +181,8 @@ module lvt_top
       .sample_i      (sample_i),
       .sample_valid_i(sample_valid_i),
       .sample_ready_i(sample_ready_q),
+      .test_busy_i   (bist_busy),
+      .test_word_i   (test_word),
       .epoch_i       (epoch),
       .glitch_i      (glitch_cfg),
       .slot_cfg_i    (slot_cfg),
@@ -166,9 +195,17 @@ module lvt_top
   );
 
   // SLOTS
-  word_tag_t [NUM_SLOTS-1:0] fe_tag;
-  fe_lane_t [NUM_SLOTS-1:0][DECISION_LANES-1:0] fe_lane;
-  fe_marker_t [NUM_SLOTS-1:0][NumMarkers-1:0] fe_marker;
+  word_tag_t  [NUM_SLOTS-1:0]                          fe_tag;
+  fe_lane_t   [NUM_SLOTS-1:0][DECISION_LANES-1:0]      fe_lane;
+  fe_marker_t [NUM_SLOTS-1:0][    NumMarkers-1:0]      fe_marker;
+  logic                                                line_override;
+  logic       [NUM_SLOTS-1:0][      NumLines-1:0][SPC-1:0] test_level;
+  logic       [NUM_SLOTS-1:0][      NumLines-1:0][SPC-1:0] test_edge;
+  fe_mode_e                                            fe_mode;
+  logic                                                fe_step;
+  fe_lane_t   [NUM_SLOTS-1:0][DECISION_LANES-1:0]      fe_gen_lane;
+  fe_marker_t [NUM_SLOTS-1:0][    NumMarkers-1:0]      fe_gen_marker;
+  logic       [NUM_SLOTS-1:0]                          fe_serial;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     lvt_slot #(
@@ -183,6 +220,14 @@ module lvt_top
         .tag_i      (line_tag),
         .level_i    (line_level[s]),
         .edge_i     (line_edge[s]),
+        .line_override_i(line_override),
+        .test_level_i   (test_level[s]),
+        .test_edge_i    (test_edge[s]),
+        .fe_mode_i      (fe_mode),
+        .fe_step_i      (fe_step),
+        .fe_gen_lane_i  (fe_gen_lane[s]),
+        .fe_gen_marker_i(fe_gen_marker[s]),
+        .fe_serial_o    (fe_serial[s]),
         .fe_tag_o   (fe_tag[s]),
         .fe_lane_o  (fe_lane[s]),
         .fe_marker_o(fe_marker[s])
@@ -207,6 +252,41 @@ module lvt_top
     end
   end
 
+  // TEST POINTS
+  // The selects are static through a session and every selected input is a
+  // configuration register, so the muxes stay off the sequencer and
+  // comparator loops. In a SLOT session the tree would see the MISR state of
+  // the field-event registers, so its slots are held instead.
+  logic                                                tree_hold;
+  logic                                                test_config;
+  logic         [     NUM_SLOTS-1:0]                     tree_slot_enable;
+  logic         [ NumQualifiers-1:0]                     test_qual_valid;
+  logic         [ NumQualifiers-1:0][          PosW-1:0] test_qual_pos;
+  logic         [ NumQualifiers-1:0]                     tree_qual_valid;
+  logic         [ NumQualifiers-1:0][          PosW-1:0] tree_qual_pos;
+  cmp_cfg_t     [     NUM_SLOTS-1:0][NumComparators-1:0] test_cmp_cfg;
+  cond_cfg_t    [NUM_CONDITIONS-1:0]                     test_cond_cfg;
+  branch_cfg_t  [    NUM_STATES-1:0][   NumBranches-1:0] test_branch_cfg;
+  counter_cfg_t [  NUM_COUNTERS-1:0]                     test_counter_cfg;
+  timer_cfg_t   [    NUM_TIMERS-1:0]                     test_timer_cfg;
+  holdoff_cfg_t                                          test_holdoff_cfg;
+  cmp_cfg_t     [     NUM_SLOTS-1:0][NumComparators-1:0] use_cmp_cfg;
+  cond_cfg_t    [NUM_CONDITIONS-1:0]                     use_cond_cfg;
+  branch_cfg_t  [    NUM_STATES-1:0][   NumBranches-1:0] use_branch_cfg;
+  counter_cfg_t [  NUM_COUNTERS-1:0]                     use_counter_cfg;
+  timer_cfg_t   [    NUM_TIMERS-1:0]                     use_timer_cfg;
+  holdoff_cfg_t                                          use_holdoff_cfg;
+
+  assign tree_slot_enable = tree_enable_q[TreeDelay-1] & ~{NUM_SLOTS{tree_hold}};
+  assign tree_qual_valid  = test_config ? test_qual_valid : qual_valid;
+  assign tree_qual_pos    = test_config ? test_qual_pos : qual_pos;
+  assign use_cmp_cfg      = test_config ? test_cmp_cfg : cmp_cfg;
+  assign use_cond_cfg     = test_config ? test_cond_cfg : cond_cfg;
+  assign use_branch_cfg   = test_config ? test_branch_cfg : branch_cfg;
+  assign use_counter_cfg  = test_config ? test_counter_cfg : counter_cfg;
+  assign use_timer_cfg    = test_config ? test_timer_cfg : timer_cfg;
+  assign use_holdoff_cfg  = test_config ? test_holdoff_cfg : holdoff_cfg;
+
   // CONDITION TREE
   word_tag_t                                            tree_tag;
   logic      [NUM_CONDITIONS-1:0][SPC-1:0]              fire;
@@ -221,15 +301,15 @@ module lvt_top
   ) u_tree (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .slot_enable_i (tree_enable_q[TreeDelay-1]),
+      .slot_enable_i (tree_slot_enable),
       .slot_restart_i(tree_restart_q[TreeDelay-1]),
-      .cmp_cfg_i    (cmp_cfg),
-      .cond_cfg_i   (cond_cfg),
+      .cmp_cfg_i    (use_cmp_cfg),
+      .cond_cfg_i   (use_cond_cfg),
       .tag_i        (fe_tag[0]),
       .fe_lane_i    (fe_lane),
       .fe_marker_i  (fe_marker),
-      .qual_valid_i (qual_valid),
-      .qual_pos_i   (qual_pos),
+      .qual_valid_i (tree_qual_valid),
+      .qual_pos_i   (tree_qual_pos),
       .tag_o        (tree_tag),
       .fire_o       (fire),
       .source_o     (source),
@@ -260,12 +340,12 @@ module lvt_top
       .disarm_i     (disarm),
       .epoch_i      (epoch),
       .single_shot_i(single_shot),
-      .branch_cfg_i (branch_cfg),
-      .counter_cfg_i(counter_cfg),
-      .timer_cfg_i  (timer_cfg),
-      .holdoff_cfg_i(holdoff_cfg),
+      .branch_cfg_i (use_branch_cfg),
+      .counter_cfg_i(use_counter_cfg),
+      .timer_cfg_i  (use_timer_cfg),
+      .holdoff_cfg_i(use_holdoff_cfg),
       .slot_cfg_i   (slot_cfg),
-      .cond_cfg_i   (cond_cfg),
+      .cond_cfg_i   (use_cond_cfg),
       .tag_i        (tree_tag),
       .fire_i       (fire),
       .source_i     (source),
@@ -313,6 +393,63 @@ module lvt_top
       .rearm_ts_o      (rearm_ts),
       .rearm_valid_o   (rearm_valid),
       .single_trigger_o(single_trigger)
+  );
+
+  // SELF-TEST
+  lvt_bist #(
+      .SPC           (SPC),
+      .NUM_SLOTS     (NUM_SLOTS),
+      .NUM_STATES    (NUM_STATES),
+      .NUM_COUNTERS  (NUM_COUNTERS),
+      .NUM_TIMERS    (NUM_TIMERS),
+      .NUM_CONDITIONS(NUM_CONDITIONS),
+      .DECISION_LANES(DECISION_LANES)
+  ) u_bist (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .bist_start_i   (bist_start),
+      .bist_session_i (bist_session),
+      .bist_length_i  (bist_length),
+      .bist_seed_i    (bist_seed),
+      .bist_busy_o    (bist_busy),
+      .bist_done_o    (bist_done),
+      .bist_commit_o  (bist_commit),
+      .bist_end_o     (bist_end),
+      .bist_sig_fe_o  (bist_sig_fe),
+      .bist_sig_rec_o (bist_sig_rec),
+      .test_word_o    (test_word),
+      .test_o         (test_session),
+      .stamp_word_o   (stamp_word),
+      .line_override_o(line_override),
+      .line_level_o   (test_level),
+      .line_edge_o    (test_edge),
+      .fe_mode_o      (fe_mode),
+      .fe_step_o      (fe_step),
+      .fe_gen_lane_o  (fe_gen_lane),
+      .fe_gen_marker_o(fe_gen_marker),
+      .fe_serial_i    (fe_serial),
+      .tree_hold_o    (tree_hold),
+      .test_config_o  (test_config),
+      .qual_valid_o   (test_qual_valid),
+      .qual_pos_o     (test_qual_pos),
+      .cmp_cfg_o      (test_cmp_cfg),
+      .cond_cfg_o     (test_cond_cfg),
+      .branch_cfg_o   (test_branch_cfg),
+      .counter_cfg_o  (test_counter_cfg),
+      .timer_cfg_o    (test_timer_cfg),
+      .holdoff_cfg_o  (test_holdoff_cfg),
+      .fire_i         (fire),
+      .seq_valid_i    (seq_tag.valid),
+      .arm_state_i    (arm_state),
+      .state_i        (seq_state),
+      .trigger_i      (seq_trigger),
+      .trig_pos_i     (trig_pos),
+      .trig_state_i   (trig_state),
+      .trig_source_i  (trig_source),
+      .trig_field_i   (trig_field),
+      .rearm_i        (rearm),
+      .rearm_pos_i    (rearm_pos),
+      .step_overrun_i (step_overrun)
   );
 
   // ASSERTIONS

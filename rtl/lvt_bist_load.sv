@@ -1,0 +1,184 @@
+// Test configuration loader: generator words decoded to tree and sequencer settings.
+module lvt_bist_load
+  import lvt_pkg::*;
+  import lvt_bist_pkg::*;
+#(
+    parameter int unsigned SPC            = 16,
+    parameter int unsigned NUM_SLOTS      = 4,
+    parameter int unsigned NUM_STATES     = 8,
+    parameter int unsigned NUM_COUNTERS   = 4,
+    parameter int unsigned NUM_TIMERS     = 2,
+    parameter int unsigned NUM_CONDITIONS = 8
+) (
+    input  logic                                           clk_i,
+    // Assertions use rst_ni in disable iff, which lint counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                           clear_i,   // back to the first item
+    input  logic                                           load_i,    // word_i goes to the next item
+    input  logic         [          GenW-1:0]              word_i,
+    output logic                                           last_o,    // load_i takes the last word
+    output cmp_cfg_t     [     NUM_SLOTS-1:0][NumComparators-1:0] cmp_cfg_o,
+    output cond_cfg_t    [NUM_CONDITIONS-1:0]              cond_cfg_o,
+    output branch_cfg_t  [    NUM_STATES-1:0][   NumBranches-1:0] branch_cfg_o,
+    output counter_cfg_t [  NUM_COUNTERS-1:0]              counter_cfg_o,
+    output timer_cfg_t   [    NUM_TIMERS-1:0]              timer_cfg_o,
+    output holdoff_cfg_t                                   holdoff_cfg_o
+);
+
+  `include "lvt_assert.svh"
+
+  // WORD ORDER
+  localparam int unsigned NumCmp = NUM_SLOTS * NumComparators;
+  localparam int unsigned CondBase = 3 * NumCmp;
+  localparam int unsigned BranchBase = CondBase + NUM_CONDITIONS;
+  localparam int unsigned CounterBase = BranchBase + NUM_STATES * NumBranches;
+  localparam int unsigned TimerBase = CounterBase + NUM_COUNTERS;
+  localparam int unsigned HoldoffBase = TimerBase + NUM_TIMERS;
+  localparam int unsigned NumWords = HoldoffBase + 1;
+  localparam int unsigned IndexW = $clog2(NumWords);
+
+  localparam logic [StateW-1:0] StateMask = StateW'(NUM_STATES - 1);
+  localparam logic [CondW-1:0] CondMask = CondW'(NUM_CONDITIONS - 1);
+  localparam logic [CondW-1:0] CounterMask = CondW'(NUM_COUNTERS - 1);
+  localparam logic [CondW-1:0] TimerMask = CondW'(NUM_TIMERS - 1);
+  localparam logic [MaxSlots-1:0] SlotMask = MaxSlots'((1 << NUM_SLOTS) - 1);
+
+  logic [IndexW-1:0] index_q;
+  logic [       1:0] mask_size_q;  // value mask of the comparator being loaded
+  logic [      31:0] x;
+  logic [      31:0] value_mask;
+
+  assign x = word_i;
+  assign last_o = load_i && index_q == IndexW'(NumWords - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '0;
+    end else if (clear_i || last_o) begin
+      index_q <= '0;
+    end else if (load_i) begin
+      index_q <= index_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    unique case (mask_size_q)
+      2'd0: value_mask = 32'h0000_000F;
+      2'd1: value_mask = 32'h0000_00FF;
+      2'd2: value_mask = 32'h0000_FFFF;
+      default: value_mask = 32'hFFFF_FFFF;
+    endcase
+  end
+
+  // DECODED ITEMS
+  cond_cfg_t    cond_item;
+  branch_cfg_t  branch_item;
+  counter_cfg_t counter_item;
+  timer_cfg_t   timer_item;
+  holdoff_cfg_t holdoff_item;
+
+  always_comb begin
+    cond_item           = '0;
+    cond_item.enable    = x[0] || x[1];
+    cond_item.top_and   = x[2];
+    cond_item.slot_mask = x[7:4] & SlotMask;
+    cond_item.qual_mask = x[9:8];
+    cond_item.slot_and  = x[13:10] & SlotMask;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      cond_item.cmp_mask[s] = x[16+4*s+:4];
+    end
+  end
+
+  always_comb begin
+    branch_item = '0;
+    branch_item.enable = x[0] || x[1];
+    branch_item.kind = (x[3:2] == 2'd3) ? BR_COND : branch_kind_e'(x[3:2]);
+    unique case (branch_item.kind)
+      BR_COUNTER: branch_item.index = x[6:4] & CounterMask;
+      BR_TIMEOUT: branch_item.index = x[6:4] & TimerMask;
+      default:    branch_item.index = x[6:4] & CondMask;
+    endcase
+    branch_item.window = (x[9:8] == 2'd3) ? WIN_NONE : window_e'(x[9:8]);
+    branch_item.window_timer = x[10] && NUM_TIMERS > 1;
+    branch_item.action = (x[13:12] == 2'd3) ? ACT_ADVANCE : action_e'(x[13:12]);
+    branch_item.target = x[18:16] & StateMask;
+  end
+
+  always_comb begin
+    counter_item       = '0;
+    counter_item.state = x[2:0] & StateMask;
+    counter_item.cond  = x[6:4] & CondMask;
+    counter_item.limit = LimitW'(x[11:8]) + 1'b1;
+  end
+
+  always_comb begin
+    timer_item        = '0;
+    timer_item.state  = x[2:0] & StateMask;
+    timer_item.length = TimeW'(SPC) + TimeW'(x[15:8]);
+  end
+
+  always_comb begin
+    holdoff_item           = '0;
+    holdoff_item.by_events = x[0];
+    holdoff_item.cond      = x[6:4] & CondMask;
+    holdoff_item.length    = TimeW'(SPC) + TimeW'(x[15:8]);
+    holdoff_item.events    = LimitW'(x[19:16]) + 1'b1;
+  end
+
+  // ITEM REGISTERS
+  // Each item register takes the word whose index it owns. Its value is
+  // static while the period runs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_size_q   <= '0;
+      cmp_cfg_o     <= '0;
+      cond_cfg_o    <= '0;
+      branch_cfg_o  <= '0;
+      counter_cfg_o <= '0;
+      timer_cfg_o   <= '0;
+      holdoff_cfg_o <= '0;
+    end else if (load_i) begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        for (int unsigned c = 0; c < NumComparators; c++) begin
+          if (32'(index_q) == 3 * (s * NumComparators + c)) begin
+            mask_size_q <= x[13:12];
+            cmp_cfg_o[s][c].enable <= x[0] || x[1];
+            cmp_cfg_o[s][c].kind <= cmp_kind_e'(x[3:2]);
+            cmp_cfg_o[s][c].field <= config_field(x[7:4]);
+            cmp_cfg_o[s][c].occ_any <= x[8];
+            cmp_cfg_o[s][c].occurrence <= OccW'(x[10:9]);
+            cmp_cfg_o[s][c].format <= x[11];
+          end
+          if (32'(index_q) == 3 * (s * NumComparators + c) + 1) begin
+            cmp_cfg_o[s][c].a <= x & value_mask;
+          end
+          if (32'(index_q) == 3 * (s * NumComparators + c) + 2) begin
+            cmp_cfg_o[s][c].b <= x & value_mask;
+          end
+        end
+      end
+      for (int unsigned k = 0; k < NUM_CONDITIONS; k++) begin
+        if (32'(index_q) == CondBase + k) cond_cfg_o[k] <= cond_item;
+      end
+      for (int unsigned st = 0; st < NUM_STATES; st++) begin
+        for (int unsigned b = 0; b < NumBranches; b++) begin
+          if (32'(index_q) == BranchBase + st * NumBranches + b) branch_cfg_o[st][b] <= branch_item;
+        end
+      end
+      for (int unsigned k = 0; k < NUM_COUNTERS; k++) begin
+        if (32'(index_q) == CounterBase + k) counter_cfg_o[k] <= counter_item;
+      end
+      for (int unsigned k = 0; k < NUM_TIMERS; k++) begin
+        if (32'(index_q) == TimerBase + k) timer_cfg_o[k] <= timer_item;
+      end
+      if (32'(index_q) == HoldoffBase) holdoff_cfg_o <= holdoff_item;
+    end
+  end
+
+  // ASSERTIONS
+  `LVT_ASSERT(IndexInRange, 32'(index_q) < NumWords)
+  `LVT_ASSERT(ClearNotWhileLoading, !(clear_i && load_i))
+
+endmodule
