@@ -141,7 +141,7 @@ module lvt_bist
       if (state_q == BIST_COMMIT) begin
         period_left_q <= (remaining_q > LengthW'(PeriodWords)) ? PeriodCountW'(PeriodWords)
                                                                : PeriodCountW'(remaining_q);
-      end else if (state_q == BIST_RUN) begin
+      end else if (state_q == BIST_RUN && session_q == SESSION_TREE) begin
         period_left_q <= period_left_q - 1'b1;
       end
 

@@ -30,7 +30,12 @@ SYN_LIST_regs := rtl/large.f
 SYN_PARAMS_regs := NUM_CHANNELS=16 SPC=16 NUM_SLOTS=4 NUM_STATES=8 NUM_COUNTERS=4 NUM_TIMERS=2 \
   NUM_CONDITIONS=8 DECISION_LANES=3
 
-SYN_UNITS := bitrec seq slot tree front regs
+SYN_TOP_bist := lvt_bist
+SYN_LIST_bist := rtl/large.f
+SYN_PARAMS_bist := SPC=16 NUM_SLOTS=4 NUM_STATES=8 NUM_COUNTERS=4 NUM_TIMERS=2 NUM_CONDITIONS=8 \
+  DECISION_LANES=3
+
+SYN_UNITS := bitrec seq slot tree front regs bist
 
 .PHONY: synth synth-unit
 .PRECIOUS: $(SYN_OUT)/%/netlist.v
