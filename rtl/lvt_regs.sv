@@ -39,6 +39,18 @@ module lvt_regs
     input logic                       single_trigger_i,
     input logic       [NUM_SLOTS-1:0] slot_run_i,
 
+    // Self-test
+    output logic                       bist_start_o,
+    output logic                       bist_session_o,
+    output logic [ BistLenW-1:0]       bist_length_o,
+    output logic [         31:0]       bist_seed_o,
+    input  logic                       bist_busy_i,
+    input  logic                       bist_done_i,
+    input  logic                       bist_commit_i,
+    input  logic                       bist_end_i,
+    input  logic [NUM_SLOTS-1:0][31:0] bist_sig_fe_i,
+    input  logic [         31:0]       bist_sig_rec_i,
+
     // Active configuration
     output logic         [  NUM_CHANNELS-1:0][       GlitchW-1:0] glitch_o,
     output qual_cfg_t    [ NumQualifiers-1:0]                     qual_cfg_o,
@@ -62,11 +74,16 @@ module lvt_regs
 
   // CONSTANTS
   localparam int unsigned IrqSingleTrigger = 0;
+  localparam int unsigned IrqSelfTest = 1;
   localparam int unsigned IrqCommitRefused = 2;
   localparam int unsigned IrqW = 3;
-  localparam logic [IrqW-1:0] IrqMask = 3'b101;
+  localparam logic [IrqW-1:0] IrqMask = 3'b111;
   localparam int unsigned StatusStateLsb = 4;
   localparam int unsigned StatusRunLsb = 8;
+  localparam int unsigned StatusSelfTest = 12;
+  localparam int unsigned BistStatusBusy = 0;
+  localparam int unsigned BistStatusDone = 1;
+  localparam int unsigned BistStatusSession = 2;
 
   // APB ACCESS
   logic                 ready_q;
@@ -89,36 +106,44 @@ module lvt_regs
   end
 
   // MODE
-  logic              single_shot_sh_q;
-  logic              single_shot_act_q;
+  logic                single_shot_sh_q;
+  logic                single_shot_act_q;
 
   // STATUS STATE
-  logic              commit_refused_d;
-  logic              commit_refused_q;
-  logic              overrun_d;
-  logic              overrun_q;
-  logic [ AddrW-1:0] error_addr_d;
-  logic [ AddrW-1:0] error_addr_q;
-  logic [  IrqW-1:0] irq_status_d;
-  logic [  IrqW-1:0] irq_status_q;
-  logic [  IrqW-1:0] irq_enable_d;
-  logic [  IrqW-1:0] irq_enable_q;
-  logic              irq_d;
-  logic              irq_q;
-  logic [EpochW-1:0] epoch_d;
-  logic [EpochW-1:0] epoch_q;
-  logic [  TsW-1:32] last_ts_hold_d;
-  logic [  TsW-1:32] last_ts_hold_q;
-  logic [      31:0] last_info_hold_d;
-  logic [      31:0] last_info_hold_q;
-  logic [      31:0] rearm_hold_d;
-  logic [      31:0] rearm_hold_q;
+  logic                commit_refused_d;
+  logic                commit_refused_q;
+  logic                overrun_d;
+  logic                overrun_q;
+  logic [   AddrW-1:0] error_addr_d;
+  logic [   AddrW-1:0] error_addr_q;
+  logic [    IrqW-1:0] irq_status_d;
+  logic [    IrqW-1:0] irq_status_q;
+  logic [    IrqW-1:0] irq_enable_d;
+  logic [    IrqW-1:0] irq_enable_q;
+  logic                irq_d;
+  logic                irq_q;
+  logic [  EpochW-1:0] epoch_d;
+  logic [  EpochW-1:0] epoch_q;
+  logic [    TsW-1:32] last_ts_hold_d;
+  logic [    TsW-1:32] last_ts_hold_q;
+  logic [        31:0] last_info_hold_d;
+  logic [        31:0] last_info_hold_q;
+  logic [        31:0] rearm_hold_d;
+  logic [        31:0] rearm_hold_q;
+
+  // SELF-TEST STATE
+  logic                bist_session_q;
+  logic [BistLenW-1:0] bist_len_q;
+  logic [        31:0] bist_seed_q;
+  logic                bist_done_q;
+  logic                bist_last_session_q;
 
   // CONFIGURATION
-  logic              config_hit;
-  logic [      31:0] config_rdata;
-  logic              all_legal;
-  logic [ AddrW-1:0] fail_addr;
+  logic                config_hit;
+  logic [        31:0] config_rdata;
+  logic                all_legal;
+  logic [   AddrW-1:0] fail_addr;
+  logic                arm_commit;
 
   lvt_regs_cfg #(
       .NUM_CHANNELS  (NUM_CHANNELS),
@@ -135,7 +160,7 @@ module lvt_regs
       .word_addr_i  (word_addr),
       .wdata_i      (pwdata_i),
       .strb_i       (pstrb_i),
-      .commit_i     (commit_o),
+      .commit_i     (arm_commit),
       .hit_o        (config_hit),
       .rdata_o      (config_rdata),
       .legal_o      (all_legal),
@@ -168,32 +193,67 @@ module lvt_regs
   logic hit_last_info;
   logic hit_rearm_ts_lo;
   logic hit_rearm_ts_hi;
+  logic hit_bist_ctrl;
+  logic hit_bist_cfg;
+  logic hit_bist_len;
+  logic hit_bist_seed;
+  logic hit_bist_status;
+  logic hit_bist_sig_rec;
+  logic [NUM_SLOTS-1:0] hit_bist_sig_fe;
 
-  assign hit_id          = word_addr == AddrId[AddrW-1:2];
-  assign hit_build0      = word_addr == AddrBuild0[AddrW-1:2];
-  assign hit_build1      = word_addr == AddrBuild1[AddrW-1:2];
-  assign hit_ctrl        = word_addr == AddrCtrl[AddrW-1:2];
-  assign hit_mode        = word_addr == AddrMode[AddrW-1:2];
-  assign hit_status      = word_addr == AddrStatus[AddrW-1:2];
-  assign hit_error       = word_addr == AddrError[AddrW-1:2];
-  assign hit_error_addr  = word_addr == AddrErrorAddr[AddrW-1:2];
-  assign hit_irq_status  = word_addr == AddrIrqStatus[AddrW-1:2];
-  assign hit_irq_enable  = word_addr == AddrIrqEnable[AddrW-1:2];
-  assign hit_trig_count  = word_addr == AddrTrigCount[AddrW-1:2];
-  assign hit_last_ts_lo  = word_addr == AddrLastTsLo[AddrW-1:2];
-  assign hit_last_ts_hi  = word_addr == AddrLastTsHi[AddrW-1:2];
-  assign hit_last_info   = word_addr == AddrLastInfo[AddrW-1:2];
-  assign hit_rearm_ts_lo = word_addr == AddrRearmTsLo[AddrW-1:2];
-  assign hit_rearm_ts_hi = word_addr == AddrRearmTsHi[AddrW-1:2];
+  assign hit_id           = word_addr == AddrId[AddrW-1:2];
+  assign hit_build0       = word_addr == AddrBuild0[AddrW-1:2];
+  assign hit_build1       = word_addr == AddrBuild1[AddrW-1:2];
+  assign hit_ctrl         = word_addr == AddrCtrl[AddrW-1:2];
+  assign hit_mode         = word_addr == AddrMode[AddrW-1:2];
+  assign hit_status       = word_addr == AddrStatus[AddrW-1:2];
+  assign hit_error        = word_addr == AddrError[AddrW-1:2];
+  assign hit_error_addr   = word_addr == AddrErrorAddr[AddrW-1:2];
+  assign hit_irq_status   = word_addr == AddrIrqStatus[AddrW-1:2];
+  assign hit_irq_enable   = word_addr == AddrIrqEnable[AddrW-1:2];
+  assign hit_trig_count   = word_addr == AddrTrigCount[AddrW-1:2];
+  assign hit_last_ts_lo   = word_addr == AddrLastTsLo[AddrW-1:2];
+  assign hit_last_ts_hi   = word_addr == AddrLastTsHi[AddrW-1:2];
+  assign hit_last_info    = word_addr == AddrLastInfo[AddrW-1:2];
+  assign hit_rearm_ts_lo  = word_addr == AddrRearmTsLo[AddrW-1:2];
+  assign hit_rearm_ts_hi  = word_addr == AddrRearmTsHi[AddrW-1:2];
+  assign hit_bist_ctrl    = word_addr == AddrBistCtrl[AddrW-1:2];
+  assign hit_bist_cfg     = word_addr == AddrBistCfg[AddrW-1:2];
+  assign hit_bist_len     = word_addr == AddrBistLen[AddrW-1:2];
+  assign hit_bist_seed    = word_addr == AddrBistSeed[AddrW-1:2];
+  assign hit_bist_status  = word_addr == AddrBistStatus[AddrW-1:2];
+  assign hit_bist_sig_rec = word_addr == AddrBistSigRec[AddrW-1:2];
+
+  // Signature registers of slots that the build lacks are missing instances, so they answer
+  // PSLVERR and read 0.
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_sig_hit
+    assign hit_bist_sig_fe[s] = word_addr == word_of(BistSigFeBase + BistSigFeStride * s);
+  end
 
   // CONTROL
+  // A session owns the arm state, so ARM and DISARM are refused while it runs. The session
+  // commits without a shadow copy and ends with a disarm, both with a new epoch.
+  logic ctrl_write;
+  logic ctrl_refused;
   logic arm_request;
   logic disarm_request;
 
-  assign disarm_request = write_en && hit_ctrl && pstrb_i[0] && pwdata_i[1];
-  assign arm_request    = write_en && hit_ctrl && pstrb_i[0] && pwdata_i[0] && !pwdata_i[1];
-  assign commit_o       = arm_request && all_legal;
-  assign disarm_o       = disarm_request;
+  assign ctrl_write     = write_en && hit_ctrl && pstrb_i[0];
+  assign ctrl_refused   = ctrl_write && bist_busy_i && (pwdata_i[0] || pwdata_i[1]);
+  assign disarm_request = ctrl_write && !bist_busy_i && pwdata_i[1];
+  assign arm_request    = ctrl_write && !bist_busy_i && pwdata_i[0] && !pwdata_i[1];
+  assign arm_commit     = arm_request && all_legal;
+  assign commit_o       = arm_commit || bist_commit_i;
+  assign disarm_o       = disarm_request || bist_end_i;
+
+  // SELF-TEST START
+  logic start_write;
+  logic start_refused;
+
+  assign start_write = write_en && hit_bist_ctrl && pstrb_i[0] && pwdata_i[0];
+  assign start_refused = start_write &&
+      (bist_busy_i || bist_len_q == '0 || bist_len_q > BistLenMax);
+  assign bist_start_o = start_write && !start_refused;
 
   // STATUS UPDATE
   logic error_clear;
@@ -240,7 +300,10 @@ module lvt_regs
     if (single_trigger_i) begin
       irq_status_d[IrqSingleTrigger] = 1'b1;
     end
-    if (commit_o) begin
+    if (bist_done_i) begin
+      irq_status_d[IrqSelfTest] = 1'b1;
+    end
+    if (commit_o || bist_end_i) begin
       epoch_d = epoch_q + EpochW'(1);
     end
 
@@ -258,7 +321,8 @@ module lvt_regs
       rearm_hold_d[31] = rearm_valid_i;
     end
 
-    irq_d = |(irq_status_q & irq_enable_q);
+    // The interrupt is quiet from the clock after an accepted START until the session ends.
+    irq_d = |(irq_status_q & irq_enable_q) && !bist_start_o && !bist_busy_i;
   end
 
   // GLOBAL READ
@@ -267,57 +331,79 @@ module lvt_regs
 
   assign global_hit = hit_id || hit_build0 || hit_build1 || hit_ctrl || hit_mode || hit_status ||
       hit_error || hit_error_addr || hit_irq_status || hit_irq_enable || hit_trig_count ||
-      hit_last_ts_lo || hit_last_ts_hi || hit_last_info || hit_rearm_ts_lo || hit_rearm_ts_hi;
+      hit_last_ts_lo || hit_last_ts_hi || hit_last_info || hit_rearm_ts_lo || hit_rearm_ts_hi ||
+      hit_bist_ctrl || hit_bist_cfg || hit_bist_len || hit_bist_seed || hit_bist_status ||
+      hit_bist_sig_rec || (|hit_bist_sig_fe);
 
   always_comb begin
     global_rdata = '0;
     unique case (1'b1)
-      hit_id:          global_rdata = IdValue;
-      hit_build0:      global_rdata = {8'(NUM_STATES), 8'(NUM_SLOTS), 8'(SPC), 8'(NUM_CHANNELS)};
+      hit_id:           global_rdata = IdValue;
+      hit_build0:       global_rdata = {8'(NUM_STATES), 8'(NUM_SLOTS), 8'(SPC), 8'(NUM_CHANNELS)};
       hit_build1: begin
         global_rdata = {8'(DECISION_LANES), 8'(NUM_CONDITIONS), 8'(NUM_TIMERS), 8'(NUM_COUNTERS)};
       end
-      hit_mode:        global_rdata[0] = single_shot_sh_q;
+      hit_mode:         global_rdata[0] = single_shot_sh_q;
       hit_status: begin
         global_rdata[1:0] = arm_state_i;
         if (arm_state_i == ARM_ARMED) begin
           global_rdata[StatusStateLsb+:StateW] = state_i;
         end
         global_rdata[StatusRunLsb+:NUM_SLOTS] = slot_run_i;
+        global_rdata[StatusSelfTest] = bist_busy_i;
       end
-      hit_error:       global_rdata[1:0] = {overrun_q, commit_refused_q};
-      hit_error_addr:  global_rdata[AddrW-1:0] = error_addr_q;
-      hit_irq_status:  global_rdata[IrqW-1:0] = irq_status_q;
-      hit_irq_enable:  global_rdata[IrqW-1:0] = irq_enable_q;
-      hit_trig_count:  global_rdata = trig_count_i;
-      hit_last_ts_lo:  global_rdata = last_record_i.timestamp[31:0];
-      hit_last_ts_hi:  global_rdata[TsW-33:0] = last_ts_hold_q;
-      hit_last_info:   global_rdata = last_info_hold_q;
-      hit_rearm_ts_lo: global_rdata = rearm_ts_i[31:0];
-      hit_rearm_ts_hi: global_rdata = rearm_hold_q;
-      default:         global_rdata = '0;
+      hit_error:        global_rdata[1:0] = {overrun_q, commit_refused_q};
+      hit_error_addr:   global_rdata[AddrW-1:0] = error_addr_q;
+      hit_irq_status:   global_rdata[IrqW-1:0] = irq_status_q;
+      hit_irq_enable:   global_rdata[IrqW-1:0] = irq_enable_q;
+      hit_trig_count:   global_rdata = trig_count_i;
+      hit_last_ts_lo:   global_rdata = last_record_i.timestamp[31:0];
+      hit_last_ts_hi:   global_rdata[TsW-33:0] = last_ts_hold_q;
+      hit_last_info:    global_rdata = last_info_hold_q;
+      hit_rearm_ts_lo:  global_rdata = rearm_ts_i[31:0];
+      hit_rearm_ts_hi:  global_rdata = rearm_hold_q;
+      hit_bist_cfg:     global_rdata[0] = bist_session_q;
+      hit_bist_len:     global_rdata[BistLenW-1:0] = bist_len_q;
+      hit_bist_seed:    global_rdata = bist_seed_q;
+      hit_bist_status: begin
+        global_rdata[BistStatusBusy]    = bist_busy_i;
+        global_rdata[BistStatusDone]    = bist_done_q;
+        global_rdata[BistStatusSession] = bist_last_session_q;
+      end
+      hit_bist_sig_rec: global_rdata = bist_sig_rec_i;
+      default: begin
+        global_rdata = '0;
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (hit_bist_sig_fe[s]) global_rdata = bist_sig_fe_i[s];
+        end
+      end
     endcase
   end
 
   assign pready_o  = ready_q;
   assign prdata_o  = read_en ? (global_rdata | config_rdata) : '0;
-  assign pslverr_o = access && !(global_hit || config_hit);
+  assign pslverr_o = access && (!(global_hit || config_hit) || ctrl_refused || start_refused);
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      single_shot_sh_q  <= 1'b0;
-      single_shot_act_q <= 1'b0;
-      commit_refused_q  <= 1'b0;
-      overrun_q         <= 1'b0;
-      error_addr_q      <= '0;
-      irq_status_q      <= '0;
-      irq_enable_q      <= '0;
-      irq_q             <= 1'b0;
-      epoch_q           <= '0;
-      last_ts_hold_q    <= '0;
-      last_info_hold_q  <= '0;
-      rearm_hold_q      <= '0;
+      single_shot_sh_q    <= 1'b0;
+      single_shot_act_q   <= 1'b0;
+      commit_refused_q    <= 1'b0;
+      overrun_q           <= 1'b0;
+      error_addr_q        <= '0;
+      irq_status_q        <= '0;
+      irq_enable_q        <= '0;
+      irq_q               <= 1'b0;
+      epoch_q             <= '0;
+      last_ts_hold_q      <= '0;
+      last_info_hold_q    <= '0;
+      rearm_hold_q        <= '0;
+      bist_session_q      <= 1'b0;
+      bist_len_q          <= BistLenReset;
+      bist_seed_q         <= BistSeedReset;
+      bist_done_q         <= 1'b0;
+      bist_last_session_q <= 1'b0;
     end else begin
       if (write_en && hit_mode && pstrb_i[0]) begin
         single_shot_sh_q <= pwdata_i[0];
@@ -335,13 +421,34 @@ module lvt_regs
       last_ts_hold_q   <= last_ts_hold_d;
       last_info_hold_q <= last_info_hold_d;
       rearm_hold_q     <= rearm_hold_d;
+
+      if (write_en && hit_bist_cfg && pstrb_i[0]) begin
+        bist_session_q <= pwdata_i[0];
+      end
+      if (write_en && hit_bist_len) begin
+        bist_len_q <= BistLenW'(merge(32'(bist_len_q), pwdata_i, pstrb_i));
+      end
+      if (write_en && hit_bist_seed) begin
+        bist_seed_q <= merge(bist_seed_q, pwdata_i, pstrb_i);
+      end
+      if (bist_done_i) begin
+        bist_done_q <= 1'b1;
+      end
+      if (bist_start_o) begin
+        bist_done_q         <= 1'b0;
+        bist_last_session_q <= bist_session_q;
+      end
     end
   end
 
   // OUTPUTS
-  assign single_shot_o = single_shot_act_q;
-  assign epoch_o       = epoch_q;
-  assign irq_o         = irq_q;
+  assign single_shot_o  = single_shot_act_q;
+  assign epoch_o        = epoch_q;
+  assign irq_o          = irq_q;
+
+  assign bist_session_o = bist_session_q;
+  assign bist_length_o  = bist_len_q;
+  assign bist_seed_o    = bist_seed_q;
 
   // Protection and the byte offset within a word are accepted and have no effect.
   logic unused_apb;
@@ -357,6 +464,14 @@ module lvt_regs
   `LVT_ASSERT(a_overrun_set_wins, overrun_i |=> overrun_q)
   `LVT_ASSERT(a_single_trigger_set_wins, single_trigger_i |=> irq_status_q[IrqSingleTrigger])
   `LVT_ASSERT(a_irq_reserved, (irq_status_q & ~IrqMask) == '0 && (irq_enable_q & ~IrqMask) == '0)
-  `LVT_ASSERT(a_irq_registered, irq_q == $past(|(irq_status_q & irq_enable_q)))
+  `LVT_ASSERT(a_irq_registered, irq_q == $past
+              (|(irq_status_q & irq_enable_q) && !bist_start_o && !bist_busy_i))
+  `LVT_ASSERT(a_start_when_idle, bist_start_o |-> !bist_busy_i)
+  `LVT_ASSERT(a_busy_after_start, $rose(bist_busy_i) |-> $past(bist_start_o))
+  `LVT_ASSERT(a_irq_quiet_in_test, bist_busy_i |-> !irq_o)
+  `LVT_ASSERT(a_no_arm_in_test, bist_busy_i |-> !arm_commit && !disarm_request)
+  `LVT_ASSERT(a_bist_commit_in_test, bist_commit_i |-> bist_busy_i)
+  `LVT_ASSERT(a_bist_len_legal_at_start,
+              bist_start_o |-> bist_len_q != '0 && bist_len_q <= BistLenMax)
 
 endmodule

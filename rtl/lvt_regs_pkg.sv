@@ -26,6 +26,21 @@ package lvt_regs_pkg;
   localparam logic [AddrW-1:0] AddrRearmTsLo = 12'h040;
   localparam logic [AddrW-1:0] AddrRearmTsHi = 12'h044;
 
+  // SELF-TEST REGISTERS
+  localparam logic [AddrW-1:0] AddrBistCtrl = 12'h060;
+  localparam logic [AddrW-1:0] AddrBistCfg = 12'h064;
+  localparam logic [AddrW-1:0] AddrBistLen = 12'h068;
+  localparam logic [AddrW-1:0] AddrBistSeed = 12'h06C;
+  localparam logic [AddrW-1:0] AddrBistStatus = 12'h070;
+  localparam int unsigned BistSigFeBase = 'h080;
+  localparam int unsigned BistSigFeStride = 'h4;
+  localparam logic [AddrW-1:0] AddrBistSigRec = 12'h090;
+
+  localparam int unsigned BistLenW = 17;
+  localparam logic [BistLenW-1:0] BistLenMax = 17'd65536;
+  localparam logic [BistLenW-1:0] BistLenReset = BistLenMax;
+  localparam logic [31:0] BistSeedReset = 32'd1;
+
   localparam logic [31:0] IdValue = 32'h4C56_5401;
 
   // CONFIGURATION BLOCKS

@@ -18,6 +18,7 @@ module lvt_seq
     input logic disarm_i,
     input logic [EpochW-1:0] epoch_i,
     input logic single_shot_i,
+    input logic test_i,  // self-test session running
     input branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_i,
     input counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_i,
     input timer_cfg_t [NUM_TIMERS-1:0] timer_cfg_i,
@@ -40,6 +41,7 @@ module lvt_seq
     output arm_state_e arm_state_o,
     output logic [StateW-1:0] state_o,
     output logic overrun_o,
+    output logic step_overrun_o,  // word at the outputs would take more than SeqSteps branches
     output logic [NUM_SLOTS-1:0] slot_enable_o,  // for the word on the bitrec input
     output logic [NUM_SLOTS-1:0] slot_restart_o,  // for the word on the bitrec input
     output logic [NUM_SLOTS-1:0] slot_run_o  // for the word at the outputs
@@ -73,6 +75,18 @@ module lvt_seq
     else slot_commit_q <= commit_i && !disarm_i;
   end
 
+  // A session ends with a disarm while test_i is high, or at the latest when test_i falls.
+  // Both send every slot to IDLE until the next commit.
+  logic test_q;
+  logic session_stop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) test_q <= 1'b0;
+    else test_q <= test_i;
+  end
+
+  assign session_stop = (disarm_i && test_i) || (test_q && !test_i);
+
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_active[s] = 1'b0;
@@ -90,6 +104,8 @@ module lvt_seq
         .rst_ni(rst_ni),
         .commit_i(slot_commit_q),
         .active_i(slot_active[s]),
+        .test_i(test_i),
+        .stop_i(session_stop),
         .epoch_i(epoch_i),
         .line_tag_i(line_tag_i),
         .enable_o(slot_enable_o[s]),
@@ -614,6 +630,9 @@ module lvt_seq
 
   logic run_word;
   logic hold_word;
+  logic single_shot;
+
+  assign single_shot = single_shot_i && !test_i;
 
   assign run_word  = word_ok && (arm_q == ARM_ARMED || loop_rearm);
   assign hold_word = word_ok && (arm_q == ARM_HOLDOFF) && !loop_rearm;
@@ -631,7 +650,7 @@ module lvt_seq
       state_d = StateZero;
       fresh_d = 1'b1;
     end else if (run_word) begin
-      arm_d   = loop_trigger ? (single_shot_i ? ARM_DONE : ARM_HOLDOFF) : ARM_ARMED;
+      arm_d   = loop_trigger ? (single_shot ? ARM_DONE : ARM_HOLDOFF) : ARM_ARMED;
       state_d = loop_trigger ? StateZero : loop_state;
       fresh_d = loop_overrun;
     end
@@ -812,7 +831,8 @@ module lvt_seq
     end
   end
 
-  assign arm_state_o = arm_q;
+  assign arm_state_o    = arm_q;
+  assign step_overrun_o = overrun_o;
 
   always_comb begin
     state_o = '0;

@@ -12,6 +12,8 @@ module lvt_seq_slot_ctrl
     // verilator lint_on SYNCASYNCNET
     input logic commit_i,  // committed configuration in place
     input logic active_i,  // slot active under the committed configuration
+    input logic test_i,  // self-test session running
+    input logic stop_i,  // self-test session ends
     input logic [EpochW-1:0] epoch_i,
     input word_tag_t line_tag_i,  // word on the bitrec input
     output logic enable_o,
@@ -36,11 +38,18 @@ slot_state_e state_q, state_d;
     active_d  = active_q;
     state_d   = state_q;
 
+    // A session restarts every slot at each of its commits, whatever the slot's activity.
     if (restart_word) begin
       pending_d = 1'b0;
-      state_d   = active_q ? SLOT_RESYNC : SLOT_IDLE;
+      if (test_i) state_d = SLOT_TEST;
+      else state_d = active_q ? SLOT_RESYNC : SLOT_IDLE;
     end else if (state_q == SLOT_RESYNC) begin
       state_d = SLOT_RUN;
+    end
+
+    if (stop_i) begin
+      pending_d = 1'b0;
+      state_d   = SLOT_IDLE;
     end
 
     if (commit_i) begin
@@ -62,7 +71,7 @@ slot_state_e state_q, state_d;
   end
 
   assign enable_o  = state_d != SLOT_IDLE;
-  assign restart_o = state_d == SLOT_RESYNC;
+  assign restart_o = restart_word && !stop_i && state_d != SLOT_IDLE;
 
   // RUN STATE FOR SOFTWARE
   logic [RUN_DELAY-1:0] run_q;
@@ -79,11 +88,16 @@ slot_state_e state_q, state_d;
 
   // ASSERTIONS
 
-  `LVT_ASSERT(OneLegalState, state_q == SLOT_IDLE || state_q == SLOT_RESYNC || state_q == SLOT_RUN)
+  `LVT_ASSERT(
+      OneLegalState,
+      state_q == SLOT_IDLE || state_q == SLOT_RESYNC || state_q == SLOT_RUN || state_q == SLOT_TEST)
   `LVT_ASSERT(ResyncOneWord, state_q == SLOT_RESYNC |=> state_q != SLOT_RESYNC)
   `LVT_ASSERT(ResyncThenRun, state_q == SLOT_RESYNC && !restart_word |=> state_q == SLOT_RUN)
   `LVT_ASSERT(WakeNeedsCommit, state_q == SLOT_IDLE && state_d != SLOT_IDLE |-> pending_q)
   `LVT_ASSERT(PendingFromCommit, !pending_q && pending_d |-> commit_i)
-  `LVT_ASSERT(RestartOnlyActive, restart_o |-> active_q)
+  `LVT_ASSERT(RestartOnlyActive, restart_o |-> active_q || test_i)
+  `LVT_ASSERT(TestOnlyInSession, state_d == SLOT_TEST |-> test_i)
+  `LVT_ASSERT(RestartIsResyncOrTest, restart_o |-> state_d == SLOT_RESYNC || state_d == SLOT_TEST)
+  `LVT_ASSERT(IdleAfterSession, stop_i |=> state_q == SLOT_IDLE)
 
 endmodule

@@ -10,6 +10,7 @@ module lvt_stamp
     input logic              disarm_i,
     input logic [EpochW-1:0] epoch_i,
     input logic              single_shot_i,
+    input logic              test_i,         // word at the input is a self-test word
 
     // Sequencer result
     input word_tag_t               tag_i,
@@ -40,14 +41,15 @@ module lvt_stamp
   logic [TsW-1:0] word_ts_d;
   logic [TsW-1:0] word_ts_q;
 
-  assign word_ts_d = tag_i.valid ? word_ts_q + TsW'(SPC) : word_ts_q;
+  // Self-test words take no sample time.
+  assign word_ts_d = (tag_i.valid && !test_i) ? word_ts_q + TsW'(SPC) : word_ts_q;
 
   // ACCEPTANCE
   logic current;
   logic accept_trigger;
   logic accept_rearm;
 
-  assign current        = tag_i.valid && tag_i.epoch == epoch_i;
+  assign current        = tag_i.valid && tag_i.epoch == epoch_i && !test_i;
   assign accept_trigger = trigger_i && current && !commit_i && !disarm_i;
   assign accept_rearm   = rearm_i && current;
 
@@ -111,5 +113,7 @@ module lvt_stamp
   `LVT_ASSERT(a_no_trigger_after_disarm, disarm_i |=> !trigger_o)
   `LVT_ASSERT(a_record_holds, !trigger_o |-> record_o == $past(record_o))
   `LVT_ASSERT(a_single_with_trigger, single_trigger_o |-> trigger_o)
+  `LVT_ASSERT(a_test_word_quiet, test_i |=> !trigger_o && $stable(trig_count_o) && $stable
+                                 (rearm_ts_o) && $stable(word_ts_q))
 
 endmodule

@@ -89,6 +89,19 @@ module lvt_top
   logic         [     NUM_SLOTS-1:0]                     slot_restart;
   logic         [     NUM_SLOTS-1:0]                     slot_run;
 
+  // SELF-TEST TIE-OFFS
+  // Held idle until the self-test controller is connected.
+  logic                                bist_start;
+  logic                                bist_session;
+  logic [lvt_regs_pkg::BistLenW-1:0]   bist_length;
+  logic [                      31:0]   bist_seed;
+  logic [             NUM_SLOTS-1:0][31:0] bist_sig_fe;
+  logic                                step_overrun;
+  logic                                unused_bist;
+
+  assign bist_sig_fe = '0;
+  assign unused_bist = ^{bist_start, bist_session, bist_length, bist_seed, step_overrun};
+
   lvt_regs #(
       .NUM_CHANNELS  (NUM_CHANNELS),
       .SPC           (SPC),
@@ -121,6 +134,16 @@ module lvt_top
       .rearm_valid_i   (rearm_valid),
       .single_trigger_i(single_trigger),
       .slot_run_i      (slot_run),
+      .bist_start_o    (bist_start),
+      .bist_session_o  (bist_session),
+      .bist_length_o   (bist_length),
+      .bist_seed_o     (bist_seed),
+      .bist_busy_i     (1'b0),
+      .bist_done_i     (1'b0),
+      .bist_commit_i   (1'b0),
+      .bist_end_i      (1'b0),
+      .bist_sig_fe_i   (bist_sig_fe),
+      .bist_sig_rec_i  (32'd0),
       .glitch_o        (glitch_cfg),
       .qual_cfg_o      (qual_cfg),
       .slot_cfg_o      (slot_cfg),
@@ -260,6 +283,7 @@ module lvt_top
       .disarm_i     (disarm),
       .epoch_i      (epoch),
       .single_shot_i(single_shot),
+      .test_i       (1'b0),
       .branch_cfg_i (branch_cfg),
       .counter_cfg_i(counter_cfg),
       .timer_cfg_i  (timer_cfg),
@@ -282,6 +306,7 @@ module lvt_top
       .arm_state_o  (arm_state),
       .state_o      (seq_state),
       .overrun_o    (overrun),
+      .step_overrun_o(step_overrun),
       .slot_enable_o(slot_enable),
       .slot_restart_o(slot_restart),
       .slot_run_o   (slot_run)
@@ -297,6 +322,7 @@ module lvt_top
       .disarm_i        (disarm),
       .epoch_i         (epoch),
       .single_shot_i   (single_shot),
+      .test_i          (1'b0),
       .tag_i           (seq_tag),
       .trigger_i       (seq_trigger),
       .trig_pos_i      (trig_pos),

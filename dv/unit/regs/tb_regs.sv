@@ -339,6 +339,17 @@ module tb_regs
   logic         [        EpochW-1:0]                     epoch;
   logic                                                  irq;
 
+  logic                                                  bist_start;
+  logic                                                  bist_session;
+  logic         [              16:0]                     bist_length;
+  logic         [              31:0]                     bist_seed;
+  logic                                                  bist_busy;
+  logic                                                  bist_done;
+  logic                                                  bist_commit;
+  logic                                                  bist_end;
+  logic         [     NUM_SLOTS-1:0][              31:0] bist_sig_fe;
+  logic         [              31:0]                     bist_sig_rec;
+
   lvt_regs #(
       .NUM_CHANNELS  (NUM_CHANNELS),
       .SPC           (SPC),
@@ -371,6 +382,16 @@ module tb_regs
       .rearm_valid_i   (rearm_valid),
       .single_trigger_i(single_trigger),
       .slot_run_i      (slot_run),
+      .bist_start_o    (bist_start),
+      .bist_session_o  (bist_session),
+      .bist_length_o   (bist_length),
+      .bist_seed_o     (bist_seed),
+      .bist_busy_i     (bist_busy),
+      .bist_done_i     (bist_done),
+      .bist_commit_i   (bist_commit),
+      .bist_end_i      (bist_end),
+      .bist_sig_fe_i   (bist_sig_fe),
+      .bist_sig_rec_i  (bist_sig_rec),
       .glitch_o        (glitch_cfg),
       .qual_cfg_o      (qual_cfg),
       .slot_cfg_o      (slot_cfg),
@@ -1096,6 +1117,12 @@ module tb_regs
     rearm_valid = 0;
     single_trigger = 0;
     slot_run = 0;
+    bist_busy = 0;
+    bist_done = 0;
+    bist_commit = 0;
+    bist_end = 0;
+    bist_sig_fe = '0;
+    bist_sig_rec = 0;
   endtask
 
   // HEADER TABLE CHECK

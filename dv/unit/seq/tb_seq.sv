@@ -27,6 +27,7 @@ module tb_seq;
   logic disarm_i = 1'b0;
   logic [EpochW-1:0] epoch_i = '0;
   logic single_shot_i = 1'b0;
+  logic test_i = 1'b0;
   branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_i = '0;
   counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_i = '0;
   timer_cfg_t [NUM_TIMERS-1:0] timer_cfg_i = '0;
@@ -48,6 +49,7 @@ module tb_seq;
   arm_state_e arm_state_o;
   logic [StateW-1:0] state_o;
   logic overrun_o;
+  logic step_overrun_o;
   word_tag_t line_tag_i = '0;
   logic [NUM_SLOTS-1:0] slot_enable_o;
   logic [NUM_SLOTS-1:0] slot_restart_o;
@@ -69,6 +71,7 @@ module tb_seq;
       .disarm_i(disarm_i),
       .epoch_i(epoch_i),
       .single_shot_i(single_shot_i),
+      .test_i(test_i),
       .branch_cfg_i(branch_cfg_i),
       .counter_cfg_i(counter_cfg_i),
       .timer_cfg_i(timer_cfg_i),
@@ -91,6 +94,7 @@ module tb_seq;
       .arm_state_o(arm_state_o),
       .state_o(state_o),
       .overrun_o(overrun_o),
+      .step_overrun_o(step_overrun_o),
       .slot_enable_o(slot_enable_o),
       .slot_restart_o(slot_restart_o),
       .slot_run_o(slot_run_o)
