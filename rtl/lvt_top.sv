@@ -105,16 +105,6 @@ module lvt_top
   logic                                                  test_session;
   logic                                                  stamp_word;
   logic                                                  step_overrun;
-  logic                                                  unused_bist;
-
-  // Register and sequencer ports of the self-test are not there yet.
-  assign bist_start   = 1'b0;
-  assign bist_session = 1'b0;
-  assign bist_length  = '0;
-  assign bist_seed    = '0;
-  assign step_overrun = 1'b0;
-  assign unused_bist  = ^{bist_done, bist_commit, bist_end, bist_sig_fe, bist_sig_rec, test_session,
-                          stamp_word};
 
   lvt_regs #(
       .NUM_CHANNELS  (NUM_CHANNELS),
@@ -148,6 +138,16 @@ module lvt_top
       .rearm_valid_i   (rearm_valid),
       .single_trigger_i(single_trigger),
       .slot_run_i      (slot_run),
+      .bist_start_o    (bist_start),
+      .bist_session_o  (bist_session),
+      .bist_length_o   (bist_length),
+      .bist_seed_o     (bist_seed),
+      .bist_busy_i     (bist_busy),
+      .bist_done_i     (bist_done),
+      .bist_commit_i   (bist_commit),
+      .bist_end_i      (bist_end),
+      .bist_sig_fe_i   (bist_sig_fe),
+      .bist_sig_rec_i  (bist_sig_rec),
       .glitch_o        (glitch_cfg),
       .qual_cfg_o      (qual_cfg),
       .slot_cfg_o      (slot_cfg),
@@ -340,6 +340,7 @@ module lvt_top
       .disarm_i     (disarm),
       .epoch_i      (epoch),
       .single_shot_i(single_shot),
+      .test_i       (test_session),
       .branch_cfg_i (use_branch_cfg),
       .counter_cfg_i(use_counter_cfg),
       .timer_cfg_i  (use_timer_cfg),
@@ -362,6 +363,7 @@ module lvt_top
       .arm_state_o  (arm_state),
       .state_o      (seq_state),
       .overrun_o    (overrun),
+      .step_overrun_o(step_overrun),
       .slot_enable_o(slot_enable),
       .slot_restart_o(slot_restart),
       .slot_run_o   (slot_run)
@@ -377,6 +379,7 @@ module lvt_top
       .disarm_i        (disarm),
       .epoch_i         (epoch),
       .single_shot_i   (single_shot),
+      .test_i          (stamp_word),
       .tag_i           (seq_tag),
       .trigger_i       (seq_trigger),
       .trig_pos_i      (trig_pos),
