@@ -18,47 +18,47 @@ module lvt_bist
     /* verilator lint_on SYNCASYNCNET */
 
     // Registers
-    input  logic                                bist_start_i,
-    input  logic                                bist_session_i,
-    input  logic [         LengthW-1:0]         bist_length_i,
-    input  logic [            GenW-1:0]         bist_seed_i,
-    output logic                                bist_busy_o,
-    output logic                                bist_done_o,
-    output logic                                bist_commit_o,
-    output logic                                bist_end_o,
-    output logic [       NUM_SLOTS-1:0][SigW-1:0] bist_sig_fe_o,
-    output logic [            SigW-1:0]         bist_sig_rec_o,
+    input  logic                           bist_start_i,
+    input  logic                           bist_session_i,
+    input  logic [  LengthW-1:0]           bist_length_i,
+    input  logic [     GenW-1:0]           bist_seed_i,
+    output logic                           bist_busy_o,
+    output logic                           bist_done_o,
+    output logic                           bist_commit_o,
+    output logic                           bist_end_o,
+    output logic [NUM_SLOTS-1:0][SigW-1:0] bist_sig_fe_o,
+    output logic [     SigW-1:0]           bist_sig_rec_o,
 
     // Words and session state
-    output logic test_word_o,   // cycle 0
-    output logic test_o,        // session running
-    output logic stamp_word_o,  // cycle 11: session word at the stamp input
+    output logic test_word_o,  // cycle 0
+    output logic test_o,       // session running
+    output logic stamp_word_o, // cycle 11: session word at the stamp input
 
     // Slots
-    output logic                                                 line_override_o,
-    output logic       [NUM_SLOTS-1:0][      NumLines-1:0][SPC-1:0] line_level_o,  // cycle 4
+    output logic                                                    line_override_o,
+    output logic       [NUM_SLOTS-1:0][      NumLines-1:0][SPC-1:0] line_level_o,     // cycle 4
     output logic       [NUM_SLOTS-1:0][      NumLines-1:0][SPC-1:0] line_edge_o,
-    output fe_mode_e                                             fe_mode_o,        // cycle 6
-    output logic                                                 fe_step_o,
-    output fe_lane_t   [NUM_SLOTS-1:0][DECISION_LANES-1:0]       fe_gen_lane_o,
-    output fe_marker_t [NUM_SLOTS-1:0][    NumMarkers-1:0]       fe_gen_marker_o,
-    input  logic       [NUM_SLOTS-1:0]                           fe_serial_i,
+    output fe_mode_e                                                fe_mode_o,        // cycle 6
+    output logic                                                    fe_step_o,
+    output fe_lane_t   [NUM_SLOTS-1:0][DECISION_LANES-1:0]          fe_gen_lane_o,
+    output fe_marker_t [NUM_SLOTS-1:0][    NumMarkers-1:0]          fe_gen_marker_o,
+    input  logic       [NUM_SLOTS-1:0]                              fe_serial_i,
 
     // Test points at the tree and the sequencer
-    output logic                                                     tree_hold_o,
-    output logic                                                     test_config_o,
-    output logic         [NumQualifiers-1:0]                         qual_valid_o,  // cycle 7
-    output logic         [NumQualifiers-1:0][          PosW-1:0]     qual_pos_o,
-    output cmp_cfg_t     [    NUM_SLOTS-1:0][NumComparators-1:0]     cmp_cfg_o,
-    output cond_cfg_t    [NUM_CONDITIONS-1:0]                        cond_cfg_o,
-    output branch_cfg_t  [   NUM_STATES-1:0][   NumBranches-1:0]     branch_cfg_o,
-    output counter_cfg_t [ NUM_COUNTERS-1:0]                         counter_cfg_o,
-    output timer_cfg_t   [   NUM_TIMERS-1:0]                         timer_cfg_o,
-    output holdoff_cfg_t                                             holdoff_cfg_o,
+    output logic                                                  tree_hold_o,
+    output logic                                                  test_config_o,
+    output logic         [ NumQualifiers-1:0]                     qual_valid_o,   // cycle 7
+    output logic         [ NumQualifiers-1:0][          PosW-1:0] qual_pos_o,
+    output cmp_cfg_t     [     NUM_SLOTS-1:0][NumComparators-1:0] cmp_cfg_o,
+    output cond_cfg_t    [NUM_CONDITIONS-1:0]                     cond_cfg_o,
+    output branch_cfg_t  [    NUM_STATES-1:0][   NumBranches-1:0] branch_cfg_o,
+    output counter_cfg_t [  NUM_COUNTERS-1:0]                     counter_cfg_o,
+    output timer_cfg_t   [    NUM_TIMERS-1:0]                     timer_cfg_o,
+    output holdoff_cfg_t                                          holdoff_cfg_o,
 
     // Tree and sequencer results
-    input logic       [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,           // cycle 9
-    input logic                                     seq_valid_i,      // cycle 11
+    input logic       [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,         // cycle 9
+    input logic                                     seq_valid_i,    // cycle 11
     input arm_state_e                               arm_state_i,
     input logic       [        StateW-1:0]          state_i,
     input logic                                     trigger_i,
@@ -73,7 +73,9 @@ module lvt_bist
 
   `include "lvt_assert.svh"
 
-  localparam int unsigned FeMisrW = $bits(fe_lane_t) * DECISION_LANES + $bits(fe_marker_t) * NumMarkers;
+  localparam int unsigned LaneW = $bits(fe_lane_t);
+  localparam int unsigned MarkerW = $bits(fe_marker_t);
+  localparam int unsigned FeMisrW = LaneW * DECISION_LANES + MarkerW * NumMarkers;
   localparam int unsigned ShiftW = 8;
   localparam logic [ShiftW-1:0] FeShiftLast = ShiftW'(FeMisrW - 1);
   localparam logic [ShiftW-1:0] RecShiftLast = ShiftW'(RecMisrW - 1);
@@ -86,19 +88,19 @@ module lvt_bist
   localparam int unsigned PipeDepth = 11;
 
   // SESSION CONTROL
-  bist_state_e                     state_q;
-  bist_state_e                     state_d;
-  session_e                        session_q;
-  logic        [      LengthW-1:0] remaining_q;
-  logic        [ PeriodCountW-1:0] period_left_q;
-  logic        [       DrainW-1:0] drain_q;
-  logic        [       ShiftW-1:0] shift_q;
-  logic                            seed_load;
-  logic                            load_last;
-  logic                            run_last;
-  logic                            period_last;
-  logic                            drain_last;
-  logic                            shift_last;
+  bist_state_e                    state_q;
+  bist_state_e                    state_d;
+  session_e                       session_q;
+  logic        [     LengthW-1:0] remaining_q;
+  logic        [PeriodCountW-1:0] period_left_q;
+  logic        [      DrainW-1:0] drain_q;
+  logic        [      ShiftW-1:0] shift_q;
+  logic                           seed_load;
+  logic                           load_last;
+  logic                           run_last;
+  logic                           period_last;
+  logic                           drain_last;
+  logic                           shift_last;
 
   assign seed_load   = state_q == BIST_IDLE && bist_start_i;
   assign run_last    = remaining_q == LengthW'(1);

@@ -6,17 +6,17 @@ module lvt_bist_field
     parameter int unsigned SPC            = 16,
     parameter int unsigned DECISION_LANES = 3
 ) (
-    input  logic                               clk_i,
+    input  logic                            clk_i,
     // Assertions use rst_ni in disable iff, which lint counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                               rst_ni,
+    input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                               seed_load_i,
-    input  logic       [          GenW-1:0]    seed_i,
-    input  logic                               clear_i,      // period start, no open instance
-    input  logic                               step_i,       // session word at the register input
-    output fe_lane_t   [DECISION_LANES-1:0]    lane_o,
-    output fe_marker_t [    NumMarkers-1:0]    marker_o
+    input  logic                            seed_load_i,
+    input  logic       [          GenW-1:0] seed_i,
+    input  logic                            clear_i,      // period start, no open instance
+    input  logic                            step_i,       // session word at the register input
+    output fe_lane_t   [DECISION_LANES-1:0] lane_o,
+    output fe_marker_t [    NumMarkers-1:0] marker_o
 );
 
   `include "lvt_assert.svh"
@@ -25,16 +25,16 @@ module lvt_bist_field
   localparam int unsigned Spacing = SPC / DECISION_LANES;
   localparam logic [PosW-1:0] LastMarkerPos = PosW'((Lanes - 1) * Spacing);
 
-  logic        [GenW-1:0] gen_q;
-  field_open_t            open_q;
-  field_open_t            open_d;
+  logic        [      GenW-1:0] gen_q;
+  field_open_t                  open_q;
+  field_open_t                  open_d;
 
   // WORD FROM THE GENERATOR
-  logic        [     1:0] used;
-  logic                   start_present;
-  logic        [     1:0] start_group;
-  logic                   end_present;
-  fe_lane_t    [Lanes-1:0] lane;
+  logic        [           1:0] used;
+  logic                         start_present;
+  logic        [           1:0] start_group;
+  logic                         end_present;
+  fe_lane_t    [     Lanes-1:0] lane;
   fe_marker_t  [NumMarkers-1:0] marker;
 
   always_comb begin
@@ -60,12 +60,12 @@ module lvt_bist_field
   // LANES
   // A marker closes the open instance before the first lane at or after it.
   always_comb begin
-    logic [GenW-1:0]       r;
-    field_open_t           inst;
-    logic [NumMarkers-1:0] pending;
-    logic [PosW-1:0]       pos;
-    logic [WeightW-1:0]    width_m1;
-    logic                  msb_first;
+    logic        [      GenW-1:0] r;
+    field_open_t                  inst;
+    logic        [NumMarkers-1:0] pending;
+    logic        [      PosW-1:0] pos;
+    logic        [   WeightW-1:0] width_m1;
+    logic                         msb_first;
 
     r = gen_q;
     inst = open_q;
@@ -149,8 +149,10 @@ module lvt_bist_field
   `LVT_ASSERT(SeededNonZero, step_i |-> gen_q != '0)
   `LVT_ASSERT(NoStepWhileSeeding, !(seed_load_i && step_i))
   for (genvar i = 1; i < Lanes; i++) begin : g_order
-    `LVT_ASSERT(LanesOrdered, lane_o[i].valid |-> lane_o[i-1].valid && lane_o[i-1].pos < lane_o[i].pos)
+    `LVT_ASSERT(LanesOrdered,
+                lane_o[i].valid |-> lane_o[i-1].valid && lane_o[i-1].pos < lane_o[i].pos)
   end
-  `LVT_ASSERT(MarkersApart, marker_o[1].valid |-> marker_o[0].valid && marker_o[0].pos < marker_o[1].pos)
+  `LVT_ASSERT(MarkersApart,
+              marker_o[1].valid |-> marker_o[0].valid && marker_o[0].pos < marker_o[1].pos)
 
 endmodule

@@ -5,16 +5,16 @@ module lvt_bist_line
 #(
     parameter int unsigned SPC = 16
 ) (
-    input  logic                              clk_i,
+    input  logic                         clk_i,
     // Assertions use rst_ni in disable iff, which lint counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                              rst_ni,
+    input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                              seed_load_i,  // also sets every line to 1
-    input  logic [    GenW-1:0]               seed_i,
-    input  logic                              step_i,       // session word one clock before the lines
-    output logic [NumLines-1:0][SPC-1:0]      level_o,      // cycle 4
-    output logic [NumLines-1:0][SPC-1:0]      edge_o
+    input  logic                         seed_load_i,  // also sets every line to 1
+    input  logic [    GenW-1:0]          seed_i,
+    input  logic                         step_i,       // session word one clock before the lines
+    output logic [NumLines-1:0][SPC-1:0] level_o,      // cycle 4
+    output logic [NumLines-1:0][SPC-1:0] edge_o
 );
 
   `include "lvt_assert.svh"

@@ -10,21 +10,21 @@ module lvt_bist_load
     parameter int unsigned NUM_TIMERS     = 2,
     parameter int unsigned NUM_CONDITIONS = 8
 ) (
-    input  logic                                           clk_i,
+    input logic clk_i,
     // Assertions use rst_ni in disable iff, which lint counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                           rst_ni,
+    input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                           clear_i,   // back to the first item
-    input  logic                                           load_i,    // word_i goes to the next item
-    input  logic         [          GenW-1:0]              word_i,
-    output logic                                           last_o,    // load_i takes the last word
-    output cmp_cfg_t     [     NUM_SLOTS-1:0][NumComparators-1:0] cmp_cfg_o,
-    output cond_cfg_t    [NUM_CONDITIONS-1:0]              cond_cfg_o,
-    output branch_cfg_t  [    NUM_STATES-1:0][   NumBranches-1:0] branch_cfg_o,
-    output counter_cfg_t [  NUM_COUNTERS-1:0]              counter_cfg_o,
-    output timer_cfg_t   [    NUM_TIMERS-1:0]              timer_cfg_o,
-    output holdoff_cfg_t                                   holdoff_cfg_o
+    input logic clear_i,  // back to the first item
+    input logic load_i,  // word_i goes to the next item
+    input logic [GenW-1:0] word_i,
+    output logic last_o,  // load_i takes the last word
+    output cmp_cfg_t [NUM_SLOTS-1:0][NumComparators-1:0] cmp_cfg_o,
+    output cond_cfg_t [NUM_CONDITIONS-1:0] cond_cfg_o,
+    output branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_o,
+    output counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_o,
+    output timer_cfg_t [NUM_TIMERS-1:0] timer_cfg_o,
+    output holdoff_cfg_t holdoff_cfg_o
 );
 
   `include "lvt_assert.svh"

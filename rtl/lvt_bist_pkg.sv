@@ -70,7 +70,7 @@ package lvt_bist_pkg;
     logic               open;
     logic [2:0]         entry;
     logic               occurrence;
-    logic [WeightW-1:0] weight;  // weight of the next bit
+    logic [WeightW-1:0] weight;      // weight of the next bit
   } field_open_t;
 
   /* verilator lint_on UNUSEDPARAM */

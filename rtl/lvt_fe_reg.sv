@@ -25,11 +25,13 @@ module lvt_fe_reg
 
   `include "lvt_assert.svh"
 
-  localparam int unsigned FeWordW = $bits(fe_lane_t) * DECISION_LANES + $bits(fe_marker_t) * NumMarkers;
+  localparam int unsigned LaneW = $bits(fe_lane_t);
+  localparam int unsigned MarkerW = $bits(fe_marker_t);
+  localparam int unsigned FeWordW = LaneW * DECISION_LANES + MarkerW * NumMarkers;
 
   typedef struct packed {
-    fe_marker_t [    NumMarkers-1:0] marker;
-    fe_lane_t   [DECISION_LANES-1:0] lane;
+    fe_marker_t [NumMarkers-1:0]   marker;
+    fe_lane_t [DECISION_LANES-1:0] lane;
   } fe_word_t;
 
   word_tag_t                       tag_q;
@@ -40,8 +42,8 @@ module lvt_fe_reg
   // Parts that a lane or marker does not carry are cleared, so only what the
   // decoders report reaches the signature.
   fe_word_t                        misr_in;
-  logic       [        FeWordW-1:0] misr_state;
-  logic       [        FeWordW-1:0] misr_next;
+  logic       [       FeWordW-1:0] misr_state;
+  logic       [       FeWordW-1:0] misr_next;
 
   always_comb begin
     misr_in.lane   = lane_i;
