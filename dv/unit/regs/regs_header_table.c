@@ -58,7 +58,7 @@ static void global_registers(const struct build *b) {
       LVT_FIELD(b->conditions, LVT_BUILD1_NUM_CONDITIONS_SHIFT, LVT_BUILD1_NUM_CONDITIONS_MASK) |
       LVT_FIELD(b->lanes, LVT_BUILD1_DECISION_LANES_SHIFT, LVT_BUILD1_DECISION_LANES_MASK);
   uint32_t run = LVT_STATUS_RUN_MASK & (low_bits(b->slots) << LVT_STATUS_RUN_SHIFT);
-  uint32_t irq = LVT_IRQ_SINGLE_TRIGGER_MASK | LVT_IRQ_COMMIT_REFUSED_MASK;
+  uint32_t irq = LVT_IRQ_SINGLE_TRIGGER_MASK | LVT_IRQ_SELF_TEST_MASK | LVT_IRQ_COMMIT_REFUSED_MASK;
 
   reg(LVT_ID, LVT_ID_ACCESS, 0xFFFFFFFFu, 0, LVT_ID_RESET, "ID", -1, -1);
   reg(LVT_BUILD0, LVT_BUILD0_ACCESS, 0xFFFFFFFFu, 0, build0, "BUILD0", -1, -1);
@@ -66,7 +66,8 @@ static void global_registers(const struct build *b) {
   reg(LVT_CTRL, LVT_CTRL_ACCESS, 0, LVT_CTRL_ARM_MASK | LVT_CTRL_DISARM_MASK, 0, "CTRL", -1, -1);
   reg(LVT_MODE, LVT_MODE_ACCESS, LVT_MODE_SINGLE_SHOT_MASK, LVT_MODE_SINGLE_SHOT_MASK, 0, "MODE",
       -1, -1);
-  reg(LVT_STATUS, LVT_STATUS_ACCESS, LVT_STATUS_ARM_STATE_MASK | LVT_STATUS_STATE_MASK | run, 0, 0,
+  reg(LVT_STATUS, LVT_STATUS_ACCESS,
+      LVT_STATUS_ARM_STATE_MASK | LVT_STATUS_STATE_MASK | run | LVT_STATUS_SELF_TEST_MASK, 0, 0,
       "STATUS", -1, -1);
   reg(LVT_ERROR, LVT_ERROR_ACCESS, LVT_ERROR_COMMIT_REFUSED_MASK | LVT_ERROR_OVERRUN_MASK,
       LVT_ERROR_COMMIT_REFUSED_MASK | LVT_ERROR_OVERRUN_MASK, 0, "ERROR", -1, -1);
@@ -83,6 +84,31 @@ static void global_registers(const struct build *b) {
   reg(LVT_REARM_TS_LO, LVT_REARM_TS_LO_ACCESS, LVT_REARM_TS_LO_MASK, 0, 0, "REARM_TS_LO", -1, -1);
   reg(LVT_REARM_TS_HI, LVT_REARM_TS_HI_ACCESS, LVT_REARM_TS_HI_MASK | LVT_REARM_TS_HI_VALID_MASK, 0,
       0, "REARM_TS_HI", -1, -1);
+}
+
+static void self_test_registers(const struct build *b) {
+  unsigned s;
+
+  reg(LVT_BIST_CTRL, LVT_BIST_CTRL_ACCESS, 0, LVT_BIST_CTRL_START_MASK, 0, "BIST_CTRL", -1, -1);
+  reg(LVT_BIST_CFG, LVT_BIST_CFG_ACCESS, LVT_BIST_CFG_SESSION_MASK, LVT_BIST_CFG_SESSION_MASK, 0,
+      "BIST_CFG", -1, -1);
+  reg(LVT_BIST_LEN, LVT_BIST_LEN_ACCESS, LVT_BIST_LEN_MASK, LVT_BIST_LEN_MASK, LVT_BIST_LEN_RESET,
+      "BIST_LEN", -1, -1);
+  reg(LVT_BIST_SEED, LVT_BIST_SEED_ACCESS, LVT_BIST_SEED_MASK, LVT_BIST_SEED_MASK,
+      LVT_BIST_SEED_RESET, "BIST_SEED", -1, -1);
+  reg(LVT_BIST_STATUS, LVT_BIST_STATUS_ACCESS,
+      LVT_BIST_STATUS_BUSY_MASK | LVT_BIST_STATUS_DONE_MASK | LVT_BIST_STATUS_SESSION_MASK, 0, 0,
+      "BIST_STATUS", -1, -1);
+  for (s = 0; s < LVT_MAX_SLOTS; s++) {
+    if (s < b->slots) {
+      reg(LVT_BIST_SIG_FE(s), LVT_BIST_SIG_FE_ACCESS, LVT_BIST_SIG_FE_MASK, 0, 0, "BIST_SIG_FE",
+          (int)s, -1);
+    } else {
+      gap(LVT_BIST_SIG_FE(s), "BIST_SIG_FE", (int)s, -1);
+    }
+  }
+  reg(LVT_BIST_SIG_REC, LVT_BIST_SIG_REC_ACCESS, LVT_BIST_SIG_REC_MASK, 0, 0, "BIST_SIG_REC", -1,
+      -1);
 }
 
 static void front_registers(const struct build *b) {
@@ -257,6 +283,7 @@ int main(int argc, char **argv) {
   }
 
   global_registers(&b);
+  self_test_registers(&b);
   front_registers(&b);
   slot_registers(&b);
   sequencer_registers(&b);

@@ -20,6 +20,7 @@ interface regs_probe_if (
 );
   logic commit;
   logic disarm;
+  logic bist_start;
 endinterface
 
 // Register map as the specification tables give it, for one build.
@@ -88,13 +89,22 @@ class regs_ref;
     add('h018, "ERROR", W1C, 0, 0);
     add('h01C, "ERROR_ADDR", RO, 0, 0);
     add('h020, "IRQ_STATUS", W1C, 0, 0);
-    add('h024, "IRQ_ENABLE", RW, 32'h5, 0);
+    add('h024, "IRQ_ENABLE", RW, 32'h7, 0);
     add('h028, "TRIG_COUNT", RO, 0, 0);
     add('h030, "LAST_TS_LO", RO, 0, 0);
     add('h034, "LAST_TS_HI", RO, 0, 0);
     add('h038, "LAST_INFO", RO, 0, 0);
     add('h040, "REARM_TS_LO", RO, 0, 0);
     add('h044, "REARM_TS_HI", RO, 0, 0);
+
+    // Self-test
+    add('h060, "BIST_CTRL", W1, 0, 0);
+    add('h064, "BIST_CFG", RW, 32'h1, 0);
+    add('h068, "BIST_LEN", RW, 32'h1_FFFF, 32'h1_0000);
+    add('h06C, "BIST_SEED", RW, 32'hFFFF_FFFF, 32'h1);
+    add('h070, "BIST_STATUS", RO, 0, 0);
+    for (int s = 0; s < num_slots; s++) add('h080 + 4 * s, "BIST_SIG_FE", RO, 0, 0);
+    add('h090, "BIST_SIG_REC", RO, 0, 0);
 
     // Configuration
     for (int ch = 0; ch < num_channels; ch++) add('h100 + 4 * ch, "GLITCH", SH, 32'h1F, 0);
@@ -166,6 +176,18 @@ class regs_ref;
     if (!writable(word)) return;
     for (int i = 0; i < 4; i++) byte_mask[8*i+:8] = {8{strb[i]}};
     shadow[word] = ((shadow[word] & ~byte_mask) | (data & byte_mask)) & mask[word];
+  endfunction
+
+  // Writes that answer PSLVERR on a mapped address: START while a session runs or with an
+  // illegal BIST_LEN, and ARM or DISARM while a session runs.
+  function bit refused(int addr, bit [31:0] data, bit [3:0] strb, bit busy);
+    bit [31:0] length;
+    length = shadow['h068];
+    case (addr & 'hFFC)
+      'h060: return strb[0] && data[0] && (busy || length == 0 || length > 65536);
+      'h00C: return strb[0] && (data[0] || data[1]) && busy;
+      default: return 0;
+    endcase
   endfunction
 
   // COMMIT RULES
@@ -251,6 +273,7 @@ class regs_apb_master;
   virtual regs_probe_if probe;
   bit                   last_commit;
   bit                   last_disarm;
+  bit                   last_start;
   bit                   last_ready;
 
   function new(virtual regs_apb_if bus_if, virtual regs_probe_if probe_if);
@@ -284,6 +307,7 @@ class regs_apb_master;
     last_ready  = bus.pready;
     last_commit = probe.commit;
     last_disarm = probe.disarm;
+    last_start  = probe.bist_start;
     @(negedge bus.clk);
     idle();
   endtask
@@ -428,9 +452,14 @@ module tb_regs
   int             commits_expected = 0;
   int             disarms_expected = 0;
 
+  int             starts_seen = 0;
+
+  assign probe.bist_start = bist_start;
+
   always @(posedge clk) begin
     if (rst_n && probe.commit) commits_seen++;
     if (rst_n && probe.disarm) disarms_seen++;
+    if (rst_n && bist_start) starts_seen++;
   end
 
   // Image of the active configuration, built from the DUT outputs field by field.
@@ -723,6 +752,10 @@ module tb_regs
         'h02C,
         'h03C,
         'h048,
+        'h05C,
+        'h074,
+        'h07C,
+        'h094,
         'h0FC,
         'h1A0 + 'h14,
         'h224,
@@ -737,6 +770,7 @@ module tb_regs
         'hFFC
     };
     if (NUM_CHANNELS < 16) holes.push_back('h100 + 4 * NUM_CHANNELS);
+    if (NUM_SLOTS < 4) holes.push_back('h080 + 4 * NUM_SLOTS);
     holes.push_back('h200 + 'h40 * NUM_SLOTS);
     holes.push_back('h400 + 'h40 * NUM_SLOTS);
     holes.push_back('h500 + 'h10 * NUM_CONDITIONS);
@@ -752,10 +786,14 @@ module tb_regs
       end
     end
     repeat (600) begin
+      bit [31:0] value;
+      bit        expected_error;
       addr = $urandom_range('hFFF);
-      master.transfer(1, addr, $urandom, 4'hF, data, error);
-      check(error == !ref_map.mapped(addr), $sformatf("PSLVERR of write 0x%03h", addr));
-      ref_map.write(addr, master.bus.pwdata, 4'hF);
+      value = $urandom;
+      expected_error = !ref_map.mapped(addr) || ref_map.refused(addr, value, 4'hF, bist_busy);
+      master.transfer(1, addr, value, 4'hF, data, error);
+      check(error == expected_error, $sformatf("PSLVERR of write 0x%03h", addr));
+      ref_map.write(addr, value, 4'hF);
       if (!ref_map.mapped(addr))
         check(!master.last_commit && !master.last_disarm, "unmapped write has no action");
     end
@@ -947,7 +985,7 @@ module tb_regs
     expect_read('h020, 32'h1, "SINGLE_TRIGGER set");
     check(!irq, "irq off while disabled");
     write('h024, 32'hFFFF_FFFF);
-    expect_read('h024, 32'h5, "IRQ_ENABLE bits");
+    expect_read('h024, 32'h7, "IRQ_ENABLE bits");
     @(negedge clk);
     check(irq, "irq on when enabled");
     write('h020, 32'h1);
@@ -989,6 +1027,209 @@ module tb_regs
     @(negedge clk);
     check(!irq, "irq off after the clear");
     write('h024, 32'h0);
+  endtask
+
+  // SELF-TEST CONTROL
+  // The testbench plays the self-test controller: BUSY from the clock after an accepted
+  // START, commits without a shadow copy, and DONE with the end of the session.
+  task automatic pulse_bist(bit commit, bit done_and_end);
+    @(negedge clk);
+    bist_commit = commit;
+    bist_done   = done_and_end;
+    bist_end    = done_and_end;
+    expected_epoch = (expected_epoch + 1) % 8;
+    @(negedge clk);
+    bist_commit = 0;
+    bist_done   = 0;
+    bist_end    = 0;
+    if (done_and_end) bist_busy = 0;
+  endtask
+
+  task automatic start_session(bit session, int length, bit [31:0] seed, string what);
+    bit [31:0] data;
+    write('h064, 32'(session));
+    write('h068, 32'(length));
+    write('h06C, seed);
+    master.transfer(1, 'h060, 32'h1, 4'h1, data, error);
+    check(!error && master.last_start, {what, ": START accepted"});
+    bist_busy = 1;
+    check(bist_session == session && 32'(bist_length) == 32'(length) && bist_seed == seed,
+          {what, ": session settings on the outputs"});
+    check(!irq, {what, ": irq low from the clock after START"});
+  endtask
+
+  task automatic test_self_test();
+    bit [31:0] data;
+    int        lengths      [3];
+    int        starts_before;
+    int        commits_before;
+    int        disarms_before;
+    bit [EpochW-1:0] epoch_before;
+    bit [31:0] signature;
+
+    clear_inputs();
+    write('h024, 32'h0);
+    write('h020, 32'h7);
+
+    // START refused for a length of 0 or above 65,536
+    lengths = '{0, 65537, 32'h1_FFFF};
+    starts_before = starts_seen;
+    foreach (lengths[i]) begin
+      write('h068, lengths[i]);
+      master.transfer(1, 'h060, 32'h1, 4'h1, data, error);
+      check(error && !master.last_start, $sformatf("START with length %0d refused", lengths[i]));
+      expect_read('h070, 0, "BIST_STATUS after a refused START");
+    end
+
+    // START acts only with its bit and its byte strobe
+    write('h068, 1);
+    master.transfer(1, 'h060, 32'h1, 4'hE, data, error);
+    check(!error && !master.last_start, "START without pstrb[0] has no action");
+    master.transfer(1, 'h060, 32'hFFFF_FFFE, 4'hF, data, error);
+    check(!error && !master.last_start, "BIST_CTRL without START has no action");
+    check(starts_seen == starts_before, "no start pulse so far");
+    expect_read('h060, 0, "BIST_CTRL reads 0");
+
+    // Pending interrupt before the session
+    @(negedge clk);
+    single_trigger = 1;
+    @(negedge clk);
+    single_trigger = 0;
+    write('h024, 32'h7);
+    @(negedge clk);
+    check(irq, "irq on before the session");
+
+    // Session of the shortest length, TREE
+    start_session(1, 1, 32'h1234_5678, "TREE session of 1 word");
+    check(starts_seen == starts_before + 1, "one start pulse");
+    expect_read('h014, 32'h0000_1000, "STATUS.SELF_TEST while the session runs");
+    expect_read('h070, 32'h5, "BIST_STATUS busy, TREE");
+    check(!irq, "irq low while the session runs");
+
+    // Requests refused while the session runs
+    write('h200, 32'h7);
+    commits_before = commits_seen;
+    disarms_before = disarms_seen;
+    epoch_before   = epoch;
+    master.transfer(1, 'h00C, 32'h1, 4'h1, data, error);
+    check(error && !master.last_commit, "ARM refused in a session");
+    master.transfer(1, 'h00C, 32'h2, 4'h1, data, error);
+    check(error && !master.last_disarm, "DISARM refused in a session");
+    master.transfer(1, 'h00C, 32'h3, 4'hF, data, error);
+    check(error && !master.last_disarm && !master.last_commit, "ARM with DISARM refused");
+    master.transfer(1, 'h00C, 32'h3, 4'hE, data, error);
+    check(!error, "CTRL without pstrb[0] answers without error in a session");
+    master.transfer(1, 'h00C, 32'h0, 4'hF, data, error);
+    check(!error, "CTRL without ARM or DISARM answers without error in a session");
+    master.transfer(1, 'h060, 32'h1, 4'h1, data, error);
+    check(error && !master.last_start, "second START refused");
+    check(commits_seen == commits_before && disarms_seen == disarms_before && epoch == epoch_before,
+          "refused requests act on nothing");
+    expect_read('h018, 0, "ERROR untouched by a refused ARM");
+    expect_read('h020, 32'h1, "IRQ_STATUS untouched by a refused ARM");
+
+    // Writes that take effect later
+    write('h068, 32'h0_0100);
+    write('h06C, 32'hFFFF_0000);
+    write('h064, 32'h0);
+    expect_read('h068, 32'h100, "BIST_LEN written in a session");
+    expect_read('h06C, 32'hFFFF_0000, "BIST_SEED written in a session");
+    expect_read('h200, 32'h7, "shadow written in a session");
+
+    // Session commit without a shadow copy
+    commits_before = commits_seen;
+    pulse_bist(1, 0);
+    check(commits_seen == commits_before + 1, "session commit gives a commit pulse");
+    check(epoch == EpochW'(epoch_before + 1), "session commit changes the epoch");
+    check_active("session commit copies no shadow");
+    pulse_bist(1, 0);
+    check(epoch == EpochW'(epoch_before + 2), "second session commit changes the epoch");
+    check(!irq, "irq low through the session");
+
+    // Hardware sets in a session
+    @(negedge clk);
+    single_trigger = 1;
+    @(negedge clk);
+    single_trigger = 0;
+    @(negedge clk);
+    check(!irq, "irq low after a set in the session");
+
+    // End of the session
+    disarms_before = disarms_seen;
+    pulse_bist(0, 1);
+    check(disarms_seen == disarms_before + 1, "session end gives a disarm pulse");
+    check(epoch == EpochW'(epoch_before + 3), "session end changes the epoch");
+    expect_read('h070, 32'h6, "BIST_STATUS done, TREE");
+    expect_read('h014, 32'h0, "STATUS.SELF_TEST clear after the session");
+    expect_read('h020, 32'h3, "IRQ_STATUS.SELF_TEST set");
+    check(irq, "irq on after the session");
+    check(single_shot == ref_map.active['h010][0], "MODE unchanged by the session");
+
+    // IRQ bit 1
+    write('h024, 32'h2);
+    @(negedge clk);
+    check(irq, "irq on with SELF_TEST alone enabled");
+    write('h020, 32'h2);
+    expect_read('h020, 32'h1, "SELF_TEST cleared");
+    @(negedge clk);
+    check(!irq, "irq off after SELF_TEST clear");
+
+    // Signatures
+    for (int s = 0; s < NUM_SLOTS; s++) bist_sig_fe[s] = $urandom;
+    bist_sig_rec = $urandom;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      expect_read('h080 + 4 * s, bist_sig_fe[s], $sformatf("BIST_SIG_FE%0d", s));
+    end
+    expect_read('h090, bist_sig_rec, "BIST_SIG_REC");
+    for (int s = NUM_SLOTS; s < 4; s++) begin
+      read('h080 + 4 * s, data);
+      check(error && data == 0, $sformatf("BIST_SIG_FE%0d of a missing slot: PSLVERR, 0", s));
+    end
+    signature = bist_sig_rec;
+    master.transfer(1, 'h090, ~signature, 4'hF, data, error);
+    check(!error, "signature write answers without error");
+    expect_read('h090, signature, "signature ignores writes");
+
+    // SLOT session at the longest length, DONE cleared by START, SELF_TEST set while cleared
+    start_session(0, 65536, 32'h0, "SLOT session of 65,536 words");
+    expect_read('h070, 32'h1, "BIST_STATUS busy, SLOT, done cleared");
+    fork
+      write('h020, 32'h2);
+      begin
+        @(negedge clk);
+        bist_done = 1;
+        bist_end  = 1;
+        expected_epoch = (expected_epoch + 1) % 8;
+        @(negedge clk);
+        bist_done = 0;
+        bist_end  = 0;
+        bist_busy = 0;
+      end
+    join
+    expect_read('h020, 32'h3, "SELF_TEST set in the clock of its clear stays set");
+    expect_read('h070, 32'h2, "BIST_STATUS done, SLOT");
+
+    // ARM and DISARM work again
+    write('h200, 32'h0);
+    arm_and_check("ARM after a session");
+    master.transfer(1, 'h00C, 32'h2, 4'h1, data, error);
+    check(!error && master.last_disarm, "DISARM after a session");
+
+    // Reset in a session
+    start_session(1, 2, 32'h5, "session cut by reset");
+    bist_busy = 0;
+    apply_reset(2);
+    @(negedge clk);
+    expected_epoch = 0;
+    refused_flag   = 0;
+    refused_addr   = 0;
+    expect_read('h070, 0, "BIST_STATUS after reset");
+    expect_read('h068, 32'h1_0000, "BIST_LEN after reset");
+    expect_read('h06C, 32'h1, "BIST_SEED after reset");
+    expect_read('h064, 32'h0, "BIST_CFG after reset");
+    write('h024, 32'h0);
+    write('h020, 32'h7);
+    clear_inputs();
   endtask
 
   // Transfers with no idle cycle between them, so a commit directly follows its writes.
@@ -1353,9 +1594,11 @@ module tb_regs
     @(negedge clk);
     overrun        = 1;
     single_trigger = 1;
+    bist_done      = 1;
     @(negedge clk);
     overrun        = 0;
     single_trigger = 0;
+    bist_done      = 0;
   endtask
 
   task automatic header_w1c();
@@ -1495,6 +1738,7 @@ module tb_regs
     test_back_to_back();
     test_status();
     test_w1c_collision();
+    test_self_test();
     test_snapshots();
     test_reset_mid_traffic();
     check(bus_violations == 0, $sformatf(
