@@ -439,7 +439,8 @@ package seq_tb_pkg;
     typedef enum int {
       IDLE,
       RESYNC,
-      RUN
+      RUN,
+      TEST
     } state_t;
 
     state_t state[NSL];
@@ -449,6 +450,7 @@ package seq_tb_pkg;
     bit enable[NSL];
     bit restart[NSL];
     bit run[NSL];
+    bit test_before;
 
     function new();
       reset();
@@ -465,23 +467,37 @@ package seq_tb_pkg;
       end
       run_history.delete();
       repeat (RunLag * NSL) run_history.push_back(0);
+      test_before = 0;
     endfunction
 
-    // Outputs of this clock from the word at the bitrec input, then the commit of this clock
-    function void step(bit commit, bit new_active[NSL], bit line_valid, bit line_current);
+    // Outputs of this clock from the word at the bitrec input, then the commit of this clock.
+    // During a self-test session every slot restarts into TEST at each commit, and the end of
+    // the session (a DISARM while it runs, or the session flag falling) idles every slot.
+    function void step(bit commit, bit new_active[NSL], bit line_valid, bit line_current,
+                       bit test = 0, bit disarm = 0);
+      bit session_end;
+      bit restart_word;
+      session_end = (disarm && test) || (test_before && !test);
+      test_before = test;
       for (int s = 0; s < NSL; s++) begin
         run[s] = run_history[s];
       end
       repeat (NSL) void'(run_history.pop_front());
       for (int s = 0; s < NSL; s++) begin
-        if (waiting[s] && line_valid && line_current) begin
+        restart_word = waiting[s] && line_valid && line_current;
+        if (restart_word) begin
           waiting[s] = 0;
-          state[s] = active[s] ? RESYNC : IDLE;
+          if (test) state[s] = TEST;
+          else state[s] = active[s] ? RESYNC : IDLE;
         end else if (state[s] == RESYNC) begin
           state[s] = RUN;
         end
+        if (session_end) begin
+          waiting[s] = 0;
+          state[s]   = IDLE;
+        end
         enable[s]  = state[s] != IDLE;
-        restart[s] = state[s] == RESYNC;
+        restart[s] = restart_word && state[s] != IDLE;
         run_history.push_back(state[s] == RUN);
         if (commit) begin
           waiting[s] = 1;

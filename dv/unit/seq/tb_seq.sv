@@ -110,6 +110,8 @@ module tb_seq;
   int stale_left;  // words still tagged with the old epoch after a commit
   bit [EpochW-1:0] stale_epoch;
 
+  bit session_test;  // self-test session flag for the next clocks
+
   bit have_expected;
   seq_result_t expected;
   word_tag_t expected_tag;
@@ -119,6 +121,7 @@ module tb_seq;
   int triggers_seen;
   int rearms_seen;
   int overruns_seen;
+  int step_overruns_seen;
   int resets_done;
   seq_result_t observed[$];  // results of current-epoch words, for directed checks
 
@@ -158,7 +161,8 @@ module tb_seq;
       line_tag_i.epoch = epoch;
     end
     for (int s = 0; s < NUM_SLOTS; s++) new_active[s] = slot_active(s, slot_cfg_i, cond_cfg_i);
-    slot_ref.step(commit_taken, new_active, line_tag_i.valid, line_tag_i.epoch == epoch);
+    slot_ref.step(commit_taken, new_active, line_tag_i.valid, line_tag_i.epoch == epoch, test_i,
+                  disarm_i);
     for (int s = 0; s < NUM_SLOTS; s++) begin
       want_enable[s]  = slot_ref.enable[s];
       want_restart[s] = slot_ref.restart[s];
@@ -218,6 +222,7 @@ module tb_seq;
       what = {what, " rearm_pos"};
     end
     if (overrun_o !== expected.overrun) what = {what, " overrun"};
+    if (step_overrun_o !== expected.overrun) what = {what, " step_overrun"};
     if (int'(arm_state_o) != expected.arm) what = {what, " arm_state"};
     if (int'(state_o) != expected.state) what = {what, " state"};
     if (what != "") begin
@@ -241,6 +246,7 @@ module tb_seq;
     triggers_seen += int'(trigger_o === 1'b1);
     rearms_seen += int'(rearm_o === 1'b1);
     overruns_seen += int'(overrun_o === 1'b1);
+    step_overruns_seen += int'(step_overrun_o === 1'b1);
   endfunction
 
   // One clock: check the previous result, drive this clock, step the model on the word of the
@@ -258,6 +264,9 @@ module tb_seq;
       epoch = epoch + 1'b1;
       epoch_i = epoch;
     end
+    commit_i = commit;
+    disarm_i = disarm;
+    test_i   = session_test;
     slot_clock(commit_prev);
     commit_prev = commit && !disarm;
     if (commit && !disarm) begin
@@ -267,8 +276,6 @@ module tb_seq;
     end
 
     drive_word(w);
-    commit_i = commit;
-    disarm_i = disarm;
 
     result   = '{default: 0};
     if (disarm) begin
@@ -740,6 +747,137 @@ module tb_seq;
     line_bubble_pct = 20;
   endtask
 
+  // SELF-TEST SESSION CASES
+  // In a session every slot is in TEST whatever its activity, restarts at the first word of
+  // each commit and is never in RUN. Single shot is off, so the reference model runs the
+  // session with single shot cleared while the DUT sees it set.
+
+  function automatic bit all_logged(bit [NUM_SLOTS-1:0] log_entries[$], bit [NUM_SLOTS-1:0] value,
+                                    int from = 0);
+    for (int i = from; i < log_entries.size(); i++) begin
+      if (log_entries[i] != value) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic session_commit(cfg_t cfg);
+    do_commit(cfg);
+    tick(idle_word(0), 0, 0, null);
+    single_shot_i = 1'b1;
+  endtask
+
+  task automatic directed_session();
+    cfg_t cfg;
+    word_t words[$];
+    bit [NUM_SLOTS-1:0] first;
+    bit [NUM_SLOTS-1:0] every;
+    bit restarts_ok;
+    bit ok;
+    int overruns_before;
+    first = NUM_SLOTS'(1);
+    every = '1;
+    line_bubble_pct = 30;
+
+    // State s advances on condition 0, and state 0 also triggers on condition 1
+    cfg = new();
+    cfg.clear();
+    for (int st = 0; st < NS; st++) cfg.set_branch(st, 0, BR_COND, 0, ACT_ADVANCE, (st + 1) % NS);
+    cfg.set_branch(0, 1, BR_COND, 1, ACT_TRIGGER);
+
+    plan_slots(first);
+    do_commit(cfg);
+    settle(20);
+
+    // Session commit: every slot restarts once into TEST
+    session_test = 1'b1;
+    clear_slot_logs();
+    session_commit(cfg);
+    settle(24);
+    restarts_ok = 1;
+    for (int s = 0; s < NUM_SLOTS; s++) restarts_ok &= restarts_of(s) == 1;
+    expect_that(restarts_ok, "session: every slot restarts once at the session commit");
+    expect_that(slot_enable_o == every && all_logged(slot_enable_log, every, 12),
+                "session: every slot enabled, active or not");
+    expect_that(slot_run_o == '0 && all_logged(slot_run_log, '0, 18),
+                "session: no slot reported in RUN");
+
+    // Single shot is off: a second trigger follows the holdoff
+    observed.delete();
+    words.delete();
+    words.push_back(fire_at(1, {3}));
+    words.push_back(quiet_word());
+    words.push_back(fire_at(1, {5}));
+    words.push_back(quiet_word());
+    foreach (words[i]) begin
+      words[i].epoch = epoch;
+      tick(words[i], 0, 0, null);
+    end
+    flush_pipe();
+    expect_that(observed.size() == 4 && observed[0].trigger && observed[0].arm == ARM_HOLDOFF
+                    && observed[2].trigger && observed[2].trig_pos == 5,
+                "session: single shot off, re-armed after the trigger");
+
+    // Step overrun in a session word: five advances in one word
+    overruns_before = step_overruns_seen;
+    observed.delete();
+    words.delete();
+    words.push_back(fire_at(0, {0, 1, 2, 3, 4}));
+    words.push_back(quiet_word());
+    foreach (words[i]) begin
+      words[i].epoch = epoch;
+      tick(words[i], 0, 0, null);
+    end
+    flush_pipe();
+    expect_that(observed.size() == 2 && observed[0].overrun && !observed[1].overrun
+                    && step_overruns_seen == overruns_before + 1,
+                "session: step overrun on the fifth branch of a word");
+
+    // Second commit of the session: every slot restarts again and stays enabled throughout
+    clear_slot_logs();
+    session_commit(cfg);
+    settle(20);
+    restarts_ok = 1;
+    for (int s = 0; s < NUM_SLOTS; s++) restarts_ok &= restarts_of(s) == 1;
+    expect_that(restarts_ok, "session: every slot restarts at the next session commit");
+    expect_that(all_logged(slot_enable_log, every), "session: slots stay enabled across a commit");
+
+    // End of the session: DISARM while the session runs, then the flag falls
+    clear_slot_logs();
+    do_disarm();
+    session_test  = 1'b0;
+    single_shot_i = 1'b0;
+    settle(20);
+    expect_that(all_logged(slot_enable_log, '0) && all_logged(slot_restart_log, '0),
+                "session end: every slot idle from the DISARM on");
+    expect_that(slot_run_o == '0, "session end: no slot in RUN");
+
+    // The next commit wakes the slots by their activity
+    clear_slot_logs();
+    do_commit(cfg);
+    settle(20);
+    ok = restarts_of(0) == 1;
+    for (int s = 1; s < NUM_SLOTS; s++) ok &= restarts_of(s) == 0;
+    expect_that(ok && slot_enable_o == first && slot_run_o == first,
+                "after the session: the commit runs the active slot only");
+
+    // A session that ends with its flag alone
+    session_test = 1'b1;
+    session_commit(cfg);
+    settle(20);
+    expect_that(slot_enable_o == every, "second session: every slot enabled");
+    clear_slot_logs();
+    session_test  = 1'b0;
+    single_shot_i = 1'b0;
+    settle(20);
+    expect_that(all_logged(slot_enable_log, '0), "flag falls: every slot idle");
+    do_disarm();
+    clear_slot_logs();
+    do_commit(cfg);
+    settle(20);
+    expect_that(slot_enable_o == first && slot_run_o == first, "after the flag: slot 0 runs");
+    line_bubble_pct = 20;
+  endtask
+
   // A counter of state 0 with limit 2^24 on a condition that fires at every sample. The
   // reference is the specification's count: the hit is the 2^24-th firing after the arming.
   task automatic full_count();
@@ -879,6 +1017,7 @@ module tb_seq;
     directed_wide();
     directed_passed_timeout();
     directed_slots();
+    directed_session();
     $display("directed cases: %0d failed, %0d mismatches so far", directed_failures, errors);
 
     for (int i = 0; i < configs; i++) random_config(words_per_config);
