@@ -802,6 +802,7 @@ module tb_seq;
                 "session: no slot reported in RUN");
 
     // Single shot is off: a second trigger follows the holdoff
+    flush_pipe();
     observed.delete();
     words.delete();
     words.push_back(fire_at(1, {3}));
