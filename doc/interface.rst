@@ -898,7 +898,7 @@ Start and end
     from the sample port in that time.
   - ``trigger_o`` and ``irq_o`` stay low, and ``record_o`` keeps its value.
     Words of a session advance neither the timestamp nor ``TRIG_COUNT``, and
-    they change neither ``LAST_*`` nor ``REARM_*``.
+    they change neither ``LAST_*``, ``REARM_*`` nor ``ERROR``.
   - A ``CTRL`` write with ARM or DISARM set answers ``pslverr_o`` and changes
     nothing (``ERROR`` and ``IRQ_STATUS`` included). Shadow registers and the
     ``BIST_CFG``, ``BIST_LEN`` and ``BIST_SEED`` registers can be written,

@@ -96,6 +96,7 @@ module lvt_top
   logic         [       LengthW-1:0]                     bist_length;
   logic         [          GenW-1:0]                     bist_seed;
   logic                                                  bist_busy;
+  logic                                                  overrun_error;
   logic                                                  bist_done;
   logic                                                  bist_commit;
   logic                                                  bist_end;
@@ -105,6 +106,9 @@ module lvt_top
   logic                                                  test_session;
   logic                                                  stamp_word;
   logic                                                  step_overrun;
+
+  // Words of a session set no ERROR bit.
+  assign overrun_error = overrun && !bist_busy;
 
   lvt_regs #(
       .NUM_CHANNELS  (NUM_CHANNELS),
@@ -130,7 +134,7 @@ module lvt_top
       .pslverr_o       (pslverr_o),
       .arm_state_i     (arm_state),
       .state_i         (seq_state),
-      .overrun_i       (overrun),
+      .overrun_i       (overrun_error),
       .trig_count_i    (trig_count),
       .last_record_i   (last_record),
       .last_valid_i    (last_valid),
