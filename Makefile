@@ -62,16 +62,20 @@ include dv/dv.mk
 
 # Make starts ready jobs in list order but, once it has passed a job that
 # waits for another, comes back to it only after starting the rest of the
-# list. The top-level builds and runs therefore run in a make of their own,
-# which shares the jobserver, so that each run starts as soon as its build is
-# done.
-$(LOGS)/top.status:
-	+@$(MAKE) --no-print-directory -k $(TB_RESULTS) > $(LOGS)/top-jobs.log 2>&1; \
-	  $(MAKE) --no-print-directory list-summary > $(LOGS)/top.log 2>&1; echo $$? > $@
+# list. Each build therefore has a make of its own, which shares the
+# jobserver, builds its testbench and only then starts its runs, longest
+# first. The summary waits for both.
+$(LOGS)/top-%.status:
+	+@$(MAKE) --no-print-directory build/tb-$*/Vtb_top > $(LOGS)/top-$*-jobs.log 2>&1 \
+	  && $(MAKE) --no-print-directory -k $(call tb_results,$*) >> $(LOGS)/top-$*-jobs.log 2>&1; \
+	  echo $$? > $@
+
+$(LOGS)/top.status: $(BUILDS:%=$(LOGS)/top-%.status)
+	@$(MAKE) --no-print-directory list-summary > $(LOGS)/top.log 2>&1; echo $$? > $@
 
 # Suites, longest first
 LONG_UNITS := dec tree front seq bitrec
-TEST_JOBS := $(LOGS)/top.status \
+TEST_JOBS := $(BUILDS:%=$(LOGS)/top-%.status) $(LOGS)/top.status \
   $(foreach unit,$(foreach long,$(LONG_UNITS),$(filter $(long),$(UNITS))) \
   $(filter-out $(LONG_UNITS),$(UNITS)) model xcheck,$(LOGS)/$(unit).status)
 CHECK_JOBS := $(BUILDS:%=$(LOGS)/lint-%.status) $(BUILDS:%=$(LOGS)/elab-%.status)

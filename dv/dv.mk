@@ -28,6 +28,7 @@ list_entries = $(shell grep -v -e '^[[:space:]]*\#' -e '^[[:space:]]*$$' $(1) | 
   awk '{ print (/FRAMES=[0-9][0-9][0-9][0-9]/ ? 0 : 1), NR ":" $$2 }' | sort -s -k1,1n | cut -d' ' -f2)
 TB_ENTRIES := $(call list_entries,$(LIST))
 TB_RESULTS := $(foreach entry,$(TB_ENTRIES),$(RUN_DIR)/$(firstword $(subst :, ,$(entry))).result)
+tb_results = $(foreach entry,$(filter %:$(1),$(TB_ENTRIES)),$(RUN_DIR)/$(firstword $(subst :, ,$(entry))).result)
 $(foreach entry,$(TB_ENTRIES),$(eval \
   $(RUN_DIR)/$(firstword $(subst :, ,$(entry))).result: build/tb-$(lastword $(subst :, ,$(entry)))/Vtb_top))
 
@@ -57,6 +58,17 @@ $(RUN_DIR)/%.result:
 	grep -h '^METRIC' $$log > $(RUN_DIR)/$*.metric || true; \
 	echo $$result > $@
 
+# A random run may be split over several seeds, so the frames of its passing
+# runs are added up per test and build.
+frame_totals = cat $(RUN_DIR)/*.result.line 2>/dev/null | \
+  awk '$$1 == "PASS" && $$2 ~ /_random$$/ { \
+    key = $$2 " " $$3; runs[key]++; \
+    while ((getline line < $$NF) > 0) if (line ~ /^stimulus: /) { \
+      split(line, word, " "); uart[key] += word[2]; spi[key] += word[5] } \
+    close($$NF) } \
+    END { for (key in runs) printf "frames %s: %d UART, %d SPI in %d passing runs\n", \
+      key, uart[key], spi[key], runs[key] }' | sort
+
 # One line per run in list order, the metrics, then the count. A run without a
 # result, for example after a failed build, counts as failed.
 list-summary:
@@ -66,6 +78,7 @@ list-summary:
 	for number in $$(seq 1 $$total); do \
 	  cat $(RUN_DIR)/$$number.result.line 2>/dev/null || echo "FAIL line $$number: no result"; done; \
 	cat $(RUN_DIR)/*.metric 2>/dev/null || true; \
+	$(frame_totals); \
 	passed=$$(cat $(RUN_DIR)/*.result 2>/dev/null | grep -c PASS); \
 	echo "$$passed passed, $$(( total - passed )) failed"; [ $$passed -eq $$total ]
 

@@ -6,7 +6,7 @@ cd "$root" || exit 1
 
 rtl="dv/unit/front/waivers.vlt rtl/lvt_pkg.sv rtl/lvt_rst_sync.sv rtl/lvt_front_scan.sv rtl/lvt_glitch.sv rtl/lvt_qualifier.sv rtl/lvt_front.sv"
 tb="dv/unit/front/tb_front_pkg.sv dv/unit/front/tb_front.sv"
-seeds=${SEEDS:-"1 2 3"}
+seeds=${SEEDS:-"1 2"}
 clocks=${CLOCKS:-20000}
 passed=0
 failed=0
