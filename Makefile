@@ -95,6 +95,10 @@ report_test = passed=0; failed=0; for suite in $(SUITES); do \
   fi; done; echo "suites: $$passed passed, $$failed failed"; [ $$failed -eq 0 ] || status=1
 report_mutants = bash dv/mutants/run.sh report $(MUTANT) || status=1
 
+# User and system seconds of every finished child, from the shell's times
+cpu_seconds = awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); \
+  total += part[1] * 60 + part[2] } printf "%d", total }'
+
 # Every target below clears its own results, runs its jobs under one jobserver
 # and then prints them in a fixed order.
 run_jobs = mkdir -p $(LOGS) build/mutants; rm -f $(filter %.status %.result,$(1)) $(TB_RESULTS) \
@@ -118,7 +122,9 @@ mutants mutants-ci:
 ci:
 	@start=$$(date +%s); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS)); \
 	$(report_lint); $(report_elab); $(report_test); \
-	echo "ci: $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; exit $$status
+	times > $(LOGS)/ci.cpu; \
+	echo "ci: $$(( $$(date +%s) - start )) s with $(JOBS) jobs, $$($(cpu_seconds) $(LOGS)/ci.cpu) s of CPU," \
+	  "load average $$(cut -d' ' -f1 /proc/loadavg) at the end"; exit $$status
 
 test-long:
 	@$(MAKE) -f dv/dv.mk test-long
