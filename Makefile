@@ -74,7 +74,7 @@ $(LOGS)/top.status: $(BUILDS:%=$(LOGS)/top-%.status)
 	@$(MAKE) --no-print-directory list-summary > $(LOGS)/top.log 2>&1; echo $$? > $@
 
 # Suites, longest first
-LONG_UNITS := dec tree front seq bitrec
+LONG_UNITS := bitrec seq dec tree front
 TEST_JOBS := $(BUILDS:%=$(LOGS)/top-%.status) $(LOGS)/top.status \
   $(foreach unit,$(foreach long,$(LONG_UNITS),$(filter $(long),$(UNITS))) \
   $(filter-out $(LONG_UNITS),$(UNITS)) model xcheck,$(LOGS)/$(unit).status)
