@@ -102,7 +102,7 @@ synthesis figures come from `make synth-unit`.
 | Timestamp error against the model | 0 samples | 0 samples | `make test` |
 | Re-arm after holdoff expiry | within 2 clocks | 0 clocks late for every re-arm (`holdoff_edge` large: 451 re-arms, 290 with the match in the expiry word) | `make test` |
 | Frames missed at minimum gap with holdoff of SPC samples | none | none (`holdoff_gap` small: 300 UART and 300 SPI frames at the minimum gap) | `make test` |
-| Random frames agreeing with the model | 5,000 per protocol and build | UART and SPI: 5,000 or more per protocol and build (`uart_random`, `spi_random`). CAN, LIN, I2C: not measured (see Known issues) | `make test` |
+| Random frames agreeing with the model | 5,000 per protocol and build | UART and SPI: 5,000 or more per protocol and build, summed over two seeds (`uart_random`, `spi_random`). CAN, LIN, I2C: not measured (see Known issues) | `make test` |
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 each of UART, SPI, I2C, CAN and LIN | `make xcheck` |
 | Mutants | every one killed or proved equivalent | not run on the current RTL (see Known issues) | `make mutants` |
 | 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
@@ -147,6 +147,71 @@ and `ccache` among them) and calls it. Verilator 5.052, slang and Yosys with
 
 The known failures are in `dv/tests/tests_known.list`, each with its reason,
 and run with `make -f dv/dv.mk run-list LIST=dv/tests/tests_known.list`.
+
+### CI time
+
+`make ci` ends with its wall time, the CPU seconds of all its jobs and the
+load average. Each job also leaves its wall, user and system seconds in
+`build/logs/*.time`, each top-level testbench build in `build/tb-*/build.time`
+and each top-level run its wall and user seconds in
+`build/tb-runs/*.result.time`. The machine is shared, so we compare runs by
+CPU time. On 2 dedicated cores a run needs at least half of it.
+
+The jobs are started longest first. The top-level runs of each build have a
+make of their own, which shares the job slots, builds its testbench and then
+starts the random runs ahead of the directed ones. The 5,000 random frames
+per protocol and build are split over two seeds of 2,500, which can run side
+by side, and the summary in `build/logs/top.log` gives their sum per test and
+build (the `frames` lines).
+
+CPU seconds of each job (user and system, user only for the top-level runs)
+from `.ci/run` in a clean clone with 2 jobs:
+
+| Job | CPU (s) |
+| --- | --- |
+| Top-level testbench builds, large and small | 381, 175 |
+| Top-level random runs, large (4 of 2,500 frames) | 482 |
+| Top-level directed runs, large (22) | 396 |
+| Top-level random runs, small (4 of 2,500 frames) | 170 |
+| Top-level directed runs, small (23) | 101 |
+| `bitrec` unit | 596 |
+| `seq` unit | 221 |
+| `dec` unit | 113 |
+| `tree` unit | 112 |
+| `regs` unit | 82 |
+| `front` unit | 65 |
+| `can` unit | 25 |
+| `model` | 29 |
+| `xcheck` | 33 |
+| `lint`, both builds | 37 |
+| `elab`, both builds | 45 |
+| Total (`make ci`) | 3,072 |
+
+Notes on these figures:
+
+- Most of the unit time is C++ compilation. The bit recovery testbench stays
+  at -O1, although its two builds take most of the suite's 596 s. At -O0
+  the large build took 91 s of CPU, but `period_max` ran more than 7 times longer
+  (stopped at 197 s against 29 s).
+- With 8 jobs the longest chain is the large testbench build followed by its
+  longest random run (`spi_random`, 126 s), which we estimate at about 350 s
+  on idle cores from the CPU figures. That is close to the 384 s that 3,072 CPU seconds need on 8 cores, so the total
+  CPU time decides. We have not measured an 8-job run since these changes.
+- A top-level run waits for z3 at every `randomize()` call, because Verilator
+  runs the solver as a separate process. On a loaded machine each round trip
+  waits for a time slice, and a run's wall time was up to 13 times its CPU
+  time (`commit_armed` small: 576 s against 44 s). Wall times from a shared
+  machine therefore say little about a dedicated one.
+
+| Run | Cores | Jobs | Load average | Wall | CPU |
+| --- | --- | --- | --- | --- | --- |
+| `.ci/run` in a clean clone, empty HOME, under `taskset -c 0,1` | 2 | 2 | 5 to 21 on 8 cores, mean 14.5 | 3,694 s | 3,072 s |
+
+The load average is the 1-minute figure, sampled every 30 s. Every suite
+passed in that run, which was made before the units were put in order of
+their CPU time, a change that leaves the CPU time as it is. Other work kept
+the two cores busy as well, so a dedicated 2-core machine should be faster.
+It needs at least 1,536 s, well inside the 120-minute limit of `.ci/run`.
 
 ## Known issues
 
@@ -215,12 +280,11 @@ built yet, with its reason.
   bit recovery and sequencer rewrites removed the lines of several rows, no
   replacement rows have been drawn, and no full pass has been run on the
   current RTL.
-- `make ci` misses the ten-minute aim. `.ci/run` in a clean clone with an
-  empty HOME took 1,886 s (31 minutes) with 8 jobs, at a load average of 8
-  to 15 from other work, with the two `seq_random` runs that are now known
-  failures still in the list. The unit runs take 2 to 12 minutes each on a
-  loaded machine against their 90-second aim, mostly in C++ compilation. A
-  full run with 2 cores has not been measured.
+- `make ci` has not been measured against the ten-minute aim on 8 cores
+  since its jobs were reordered. It takes 3,072 CPU seconds (see Running),
+  which needs at least 384 s on 8 idle cores, and the last 8-job run, before
+  these changes, took 701 s. A clean clone with an empty HOME took 3,694 s on
+  2 cores shared with other work.
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
   exactly 2^24 run in the bitrec unit test and in `make test-long`. The full
   counter run to 2^24 events took 35 minutes at the top level (`wide_limits
