@@ -281,10 +281,9 @@ built yet, with its reason.
   replacement rows have been drawn, and no full pass has been run on the
   current RTL.
 - `make ci` has not been measured against the ten-minute aim on 8 cores
-  since its jobs were reordered. It takes 3,072 CPU seconds (see Running),
-  which needs at least 384 s on 8 idle cores, and the last 8-job run, before
-  these changes, took 701 s. A clean clone with an empty HOME took 3,694 s on
-  2 cores shared with other work.
+  since its jobs were reordered. Its jobs take 3,072 CPU seconds (see
+  Running), which need at least 384 s on 8 idle cores. A clean clone with an
+  empty HOME took 3,694 s on 2 cores shared with other work.
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
   exactly 2^24 run in the bitrec unit test and in `make test-long`. The full
   counter run to 2^24 events took 35 minutes at the top level (`wide_limits
