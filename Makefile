@@ -62,16 +62,20 @@ include dv/dv.mk
 
 # Make starts ready jobs in list order but, once it has passed a job that
 # waits for another, comes back to it only after starting the rest of the
-# list. The top-level builds and runs therefore run in a make of their own,
-# which shares the jobserver, so that each run starts as soon as its build is
-# done.
-$(LOGS)/top.status:
-	+@$(MAKE) --no-print-directory -k $(TB_RESULTS) > $(LOGS)/top-jobs.log 2>&1; \
-	  $(MAKE) --no-print-directory list-summary > $(LOGS)/top.log 2>&1; echo $$? > $@
+# list. Each build therefore has a make of its own, which shares the
+# jobserver, builds its testbench and only then starts its runs, longest
+# first. The summary waits for both.
+$(LOGS)/top-%.status:
+	+@$(MAKE) --no-print-directory build/tb-$*/Vtb_top > $(LOGS)/top-$*-jobs.log 2>&1 \
+	  && $(MAKE) --no-print-directory -k $(call tb_results,$*) >> $(LOGS)/top-$*-jobs.log 2>&1; \
+	  echo $$? > $@
+
+$(LOGS)/top.status: $(BUILDS:%=$(LOGS)/top-%.status)
+	@$(MAKE) --no-print-directory list-summary > $(LOGS)/top.log 2>&1; echo $$? > $@
 
 # Suites, longest first
-LONG_UNITS := dec tree front seq bitrec
-TEST_JOBS := $(LOGS)/top.status \
+LONG_UNITS := bitrec seq dec tree front
+TEST_JOBS := $(BUILDS:%=$(LOGS)/top-%.status) $(LOGS)/top.status \
   $(foreach unit,$(foreach long,$(LONG_UNITS),$(filter $(long),$(UNITS))) \
   $(filter-out $(LONG_UNITS),$(UNITS)) model xcheck,$(LOGS)/$(unit).status)
 CHECK_JOBS := $(BUILDS:%=$(LOGS)/lint-%.status) $(BUILDS:%=$(LOGS)/elab-%.status)
@@ -90,6 +94,10 @@ report_test = passed=0; failed=0; for suite in $(SUITES); do \
     failed=$$((failed + 1)); echo "FAIL $$suite ($(LOGS)/$$suite.log)"; tail -n 20 $(LOGS)/$$suite.log; \
   fi; done; echo "suites: $$passed passed, $$failed failed"; [ $$failed -eq 0 ] || status=1
 report_mutants = bash dv/mutants/run.sh report $(MUTANT) || status=1
+
+# User and system seconds of every finished child, from the shell's times
+cpu_seconds = awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); \
+  total += part[1] * 60 + part[2] } printf "%d", total }'
 
 # Every target below clears its own results, runs its jobs under one jobserver
 # and then prints them in a fixed order.
@@ -114,7 +122,9 @@ mutants mutants-ci:
 ci:
 	@start=$$(date +%s); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS)); \
 	$(report_lint); $(report_elab); $(report_test); \
-	echo "ci: $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; exit $$status
+	times > $(LOGS)/ci.cpu; \
+	echo "ci: $$(( $$(date +%s) - start )) s with $(JOBS) jobs, $$($(cpu_seconds) $(LOGS)/ci.cpu) s of CPU," \
+	  "load average $$(cut -d' ' -f1 /proc/loadavg) at the end"; exit $$status
 
 test-long:
 	@$(MAKE) -f dv/dv.mk test-long
