@@ -104,8 +104,9 @@ Every STATUS read is compared in full. The arm state and sequencer state are
 those of the model after the last word whose sequencer result is in the
 output stage, which is 10 clocks after the accept clock of the following
 word, or the state set by a commit or DISARM from the clock after it. The
-slot run bits are computed in the testbench from the committed register
-image and are compared only in runs with ``+RUN_BITS``. A STATUS read follows
+slot run bits are the model's slot controller states for that same word, so
+a commit shows in them only when its RESYNC word reaches the output stage.
+They are compared only in runs with ``+RUN_BITS``. A STATUS read follows
 every ARM write.
 
 Configurations are drawn by one ``randomize()`` call each, with weighted
@@ -141,7 +142,8 @@ reset_traffic          reset in mid-traffic with a shadow write in flight, ``pre
                        first clock with ``sample_ready_o`` high
 holdoff_min            holdoff of SPC samples
 seq_random             random sequences over every branch kind, windows, counters, timers,
-                       time and event holdoff, single shot, and both qualifier kinds as leaves
+                       time and event holdoff, single shot, and both qualifier kinds as leaves,
+                       each slot sending frames for 24,000 words per sequence
 holdoff_edge           a match on the holdoff expiry sample and one sample either side
 event_holdoff          event holdoff of 1 on the triggering condition, and event holdoff
                        ending mid-word
@@ -171,7 +173,8 @@ can_boundary_two       CAN at 8 samples per bit, bit edges at the 15/0 word boun
 can_boundary_three     CAN at 8 samples per bit with the NCO 3% slow and an SJW resync on each
                        recessive-to-dominant edge, three decisions in one word
 can_back_to_back       back-to-back frames at +3% and -3% with the SOF in the second and third
-                       intermission bits, no frame missed
+                       intermission bits and the sample point in the middle of the bit, no
+                       frame missed
 can_id_format          identifier comparators of both formats against standard and extended
                        frames with the same identifier bits
 i2c_restart_address    a repeated START inside a matching 7-bit address gives no decision
@@ -181,7 +184,12 @@ spi_and, i2c_and
 =====================  ========================================================================
 
 The protocol tests count the records that the frames sent must give and
-compare the count with both the model and the design. The random runs also
+compare the count with both the model and the design. Their CAN and LIN
+slots sample in the middle of the bit with an SJW of about a third of it, so
+every frame is decoded at up to 3% mismatch. The first frame after a commit
+waits for 13 bit times on CAN and 64 samples on LIN, a CAN frame after an
+error tail waits 2 more bit times, and the count is taken once the last
+frame has passed. The random runs also
 decode up to 300 frames of the focus slot at periods under 200 samples from
 the sampled lines, with a decoder of their own, and compare them with the
 frames the generator meant to send. A run fails when that check sees no

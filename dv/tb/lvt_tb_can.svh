@@ -10,6 +10,7 @@
   localparam int unsigned CanErrorFlag = 6;
   localparam int unsigned CanErrorDelimiter = 8;
   localparam int unsigned CanIntermission = 3;
+  localparam int unsigned CanLeadBits = 13;  // 11 recessive decisions and a 3% slow receiver
   localparam bit [14:0] CanCrcPoly = 15'h4599;
 
   class lvt_can_frame;
@@ -254,11 +255,19 @@
     int unsigned force_intermission;  // 1 or 2 puts every SOF inside the intermission
     bit plain_frames;  // clean frames, DLC up to 8, full intermission
     int unsigned phase_spread;  // idle of up to this many samples moves the next SOF in its word
-
+    int unsigned error_idle;  // recessive bits added after an error tail
 
     function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
       super.new(stim, setup, glitch_n);
       fresh_frame();
+      horizon = horizon + idle_lead();
+    endfunction
+
+    // A restarted slot counts 11 recessive decisions before it takes a start
+    // of frame, from the first word of the new epoch. The 64 samples cover
+    // the words between the commit and that word.
+    virtual function longint unsigned idle_lead();
+      return longint'($ceil(real'(CanLeadBits) * setup.period_real())) + 64;
     endfunction
 
     function void fresh_frame();
@@ -298,9 +307,6 @@
       int jitter;
       next_frame();
       period = setup.bus_period();
-
-      // Eleven recessive bits before the first frame after a restart
-      if (frames_sent == 0) horizon = horizon + longint'($ceil(12.0 * period));
       frame.start = horizon;
       line_put(LineData, horizon, 1'b0);
       for (int i = 1; i < frame.bus_bits.size(); i++) begin
@@ -310,6 +316,10 @@
         line_put(LineData, edge_at, frame.bus_bits[i]);
       end
       horizon = horizon + longint'($floor(real'(frame.bus_bits.size()) * period));
+
+      // The error tail holds exactly 11 recessive bits, which a slow
+      // receiver decides as 10, so the next frame would be lost.
+      if (frame.faulty()) horizon = horizon + longint'($ceil(real'(error_idle) * period));
       if (frame.intermission == CanIntermission) begin
         horizon = horizon + longint'($floor(real'(frame.idle_bits) * period));
         if (phase_spread > 0) horizon = horizon + frame.fill_seed[31:24] % phase_spread;

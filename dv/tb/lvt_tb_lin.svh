@@ -157,6 +157,14 @@
     function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
       super.new(stim, setup, glitch_n);
       fresh_frame();
+      horizon = horizon + idle_lead();
+    endfunction
+
+    // A restarted slot counts a break only from a falling edge in or after
+    // the first word of the new epoch. The lead covers the words between the
+    // commit and that word.
+    virtual function longint unsigned idle_lead();
+      return 64;
     endfunction
 
     function void fresh_frame();

@@ -1664,6 +1664,7 @@ package lvt_tb_pkg;
     lvt_slot_setup setup;
     int unsigned glitch_n[NumLines];
     longint unsigned horizon;  // next frame may start here
+    longint unsigned deadline;  // no frame starts at or after this sample, 0 for none
     int unsigned frames_left;
     int unsigned frames_sent;
     int unsigned errors_sent;
@@ -1742,6 +1743,11 @@ package lvt_tb_pkg;
     virtual function void emit_frame();
     endfunction
 
+    // Idle time before the first frame after a commit
+    virtual function longint unsigned idle_lead();
+      return 0;
+    endfunction
+
     function void note_frame(proto_e proto);
       if (frames_by_proto.exists(int'(proto))) frames_by_proto[int'(proto)]++;
       else frames_by_proto[int'(proto)] = 1;
@@ -1817,7 +1823,7 @@ package lvt_tb_pkg;
     // A slot restarted by a commit waits for ceil(F x T) idle samples before
     // its first frame. The lead also covers the words between the commit and
     // the first word of the new epoch.
-    function longint unsigned idle_lead();
+    virtual function longint unsigned idle_lead();
       int unsigned frame_bits;
       frame_bits = 2 + setup.data_bits + (setup.parity != 0) + setup.stop2;
       return longint'($ceil(real'(frame_bits) * setup.period_real())) + 64;
@@ -2356,7 +2362,6 @@ package lvt_tb_pkg;
     // STATUS as a read sees it
     status_entry_t status_queue[$];
     status_entry_t status_now;
-    bit [MaxSlots-1:0] run_slots;
     longint unsigned status_reads;
     longint unsigned status_lagging;  // reads while the output stage trails the model
 
@@ -2388,7 +2393,6 @@ package lvt_tb_pkg;
       flushed = 0;
       status_queue.delete();
       status_now = '{from : 0, arm: ARM_DISARMED, state: 0};
-      run_slots  = '0;
     endfunction
 
     function string show(lvt_exp_record_t record);
@@ -2465,26 +2469,20 @@ package lvt_tb_pkg;
       value = '0;
       value[1:0] = status_now.arm;
       value[6:4] = status_now.state;
-      value[11:8] = run_slots;
+      value[11:8] = run_status(clock);
       return value;
     endfunction
 
-    // A slot runs when its protocol is not OFF and some enabled condition
-    // selects it with a nonempty comparator mask.
-    function bit [MaxSlots-1:0] slot_run_bits(lvt_reg_image image);
-      bit [MaxSlots-1:0] run;
-      bit [31:0] ctrl;
-      bit [31:0] slots;
-      run = '0;
-      for (int unsigned s = 0; s < build.num_slots; s++) begin
-        if (image.regs[int'(slot_addr(s, SlotProto))][2:0] == PROTO_OFF) continue;
-        for (int unsigned k = 0; k < build.num_conditions; k++) begin
-          ctrl  = image.regs[int'(cond_addr(k, CondCtrl))];
-          slots = image.regs[int'(cond_addr(k, CondSlots))];
-          if (ctrl[0] && ctrl[4+s] && slots[8*s+:NumComparators] != '0) run[s] = 1'b1;
-        end
+    // The RUN bits belong to the word whose result the sequencer holds, so a
+    // commit shows in them only once its RESYNC word has reached that stage.
+    // Word W is held from StatusDelay clocks after word W + 1 is accepted.
+    function bit [MaxSlots-1:0] run_status(longint unsigned clock);
+      for (longint unsigned next = words; next > 1; next--) begin
+        if (words - next >= AcceptRing / 2) break;
+        if (accept_clock[(next-1)%AcceptRing] + StatusDelay <= clock)
+          return model.slot_run_for(next - 2);
       end
-      return run;
+      return '0;
     endfunction
 
     function string class_of(bit [2:0] source);
@@ -2559,7 +2557,6 @@ package lvt_tb_pkg;
       if (accepted) begin
         flush(clock);
         status_restart(clock);
-        run_slots = slot_run_bits(image);
       end
       collect();
       return accepted;
@@ -2856,6 +2853,10 @@ package lvt_tb_pkg;
     function void feed();
       foreach (gens[i]) begin
         while (gens[i].frames_left > 0 && gens[i].horizon < stim.now + 2 * build.spc) begin
+          if (gens[i].deadline != 0 && gens[i].horizon >= gens[i].deadline) begin
+            gens[i].frames_left = 0;
+            break;
+          end
           gens[i].emit_frame();
           gens[i].frames_left--;
           count_frame(gens[i]);
@@ -3133,8 +3134,10 @@ package lvt_tb_pkg;
     endtask
 
     // One sequencer configuration. In single-shot mode the engine is armed
-    // again some time after each trigger, so DONE does not end the run.
-    task run_sequence_config(lvt_config configuration, int unsigned frames);
+    // again some time after each trigger, so DONE does not end the run. With
+    // a budget, no slot starts a frame after that many words of traffic.
+    task run_sequence_config(lvt_config configuration, int unsigned frames,
+                             longint unsigned budget_words = 0);
       longint unsigned seen;
       settle(configuration);
       write_config(configuration, 0);
@@ -3142,6 +3145,9 @@ package lvt_tb_pkg;
       run_words(2);
       apply_knobs(configuration);
       start_traffic(configuration, frames, 1);
+      if (budget_words != 0) begin
+        foreach (gens[i]) gens[i].deadline = stim.now + budget_words * build.spc;
+      end
       start_qualifiers(configuration);
       seen = acq.captured;
       while (!traffic_done()) begin

@@ -511,7 +511,11 @@ package lvt_tests_pkg;
             configuration.qual[q].pulse_mode = pulse_mode_e'((index + q) % 4);
         end
         $display("sequence %0d: %s", index, configuration.describe_sequence());
-        env.run_sequence_config(configuration, plusarg("FRAMES", configuration.frames));
+
+        // Each slot gets a fixed share of sample time, whatever its bit
+        // period, so a slow bus shortens the run instead of stretching it.
+        env.run_sequence_config(configuration, plusarg("FRAMES", configuration.frames),
+                                plusarg("TRAFFIC_WORDS", 24000));
       end
 
       // Timeouts keep triggering on an idle bus, so the status is only

@@ -168,7 +168,22 @@
         configuration.slots[0].sample_int = configuration.slots[0].period_int / 2;
         configuration.slots[0].sjw = pick(1, 2);
       end
+      if (configuration.slots[0].asynchronous()) centre_timing(configuration.slots[0]);
       return configuration;
+    endfunction
+
+    // Sample point in the middle of the bit, and an SJW that takes up a 3%
+    // drift over the ten bits between CAN resync edges. A sample point near
+    // either end of the bit leaves the bit within a frame at the drawn
+    // mismatch, and such frames are lost for a reason these tests do not
+    // look at.
+    function void centre_timing(lvt_slot_setup setup);
+      int unsigned half;
+      half = (setup.period_int * 256 + setup.period_frac) / 2;
+      setup.sample_int = half / 256;
+      setup.sample_frac = half % 256;
+      setup.sjw = (setup.period_int * 35 + 99) / 100;
+      if (setup.sjw + 6 > setup.period_int) setup.sjw = setup.period_int - 6;
     endfunction
 
     // Condition 0 is the AND or OR of the given comparators of slot 0, and
@@ -204,9 +219,10 @@
       return configuration.glitch[configuration.slots[0].channel[line]];
     endfunction
 
-    // A generator made before the commit starts its frames after it
+    // A generator made before the commit starts its frames after it, with
+    // the idle lead of a restarted slot
     function lvt_bus_gen attach(lvt_config configuration, lvt_bus_gen gen, int unsigned frames);
-      if (gen.horizon < env.stim.now) gen.horizon = env.stim.now;
+      if (gen.horizon < env.stim.now + gen.idle_lead()) gen.horizon = env.stim.now + gen.idle_lead();
       for (int l = 0; l < NumLines; l++) begin
         if (env.stim.last_time(gen.setup.channel[l]) >= gen.horizon)
           gen.horizon = env.stim.last_time(gen.setup.channel[l]) + 1;
@@ -225,6 +241,13 @@
                         longint unsigned start_captured, longint unsigned expected);
       longint unsigned predicted;
       longint unsigned captured;
+
+      // A frame can end in bits without an edge (CAN EOF, a stop bit), which
+      // pass after the line queue has emptied.
+      foreach (env.gens[i]) begin
+        if (env.gens[i].setup.proto == PROTO_OFF) continue;
+        while (env.stim.now <= env.gens[i].horizon) env.tick();
+      end
       env.drain();
       predicted = env.scoreboard.predicted - start_predicted;
       captured  = env.acq.captured - start_captured;
@@ -815,6 +838,7 @@
       gen.standard_id = 11'($urandom);
       gen.extended_id = 29'($urandom);
       gen.force_fault = 50;
+      gen.error_idle = 2;
       start_predicted = env.scoreboard.predicted;
       start_captured = env.acq.captured;
       void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
@@ -854,9 +878,23 @@
         run_probed(configuration, base.plusarg("FRAMES", 40), 1, gen);
         count_boundary_edges(configuration);
         expect_records(three ? "CAN three decisions a word" : "CAN two decisions a word",
-                       start_predicted, start_captured, gen.frames_sent);
+                       start_predicted, start_captured, complete_frames(gen));
       end
     endtask
+
+    // Logged CAN frames that reach an EOF of seven recessive bits. An
+    // overload flag makes the seventh bit dominant.
+    function longint unsigned complete_frames(lvt_bus_gen gen);
+      lvt_can_gen can;
+      longint unsigned count;
+      count = 0;
+      if ($cast(can, gen)) begin
+        foreach (can.log[i]) begin
+          if (!can.log[i].faulty() && !can.log[i].overload) count++;
+        end
+      end
+      return count;
+    endfunction
 
     function void count_boundary_edges(lvt_config configuration);
       probe_levels(configuration, LineData);
@@ -869,7 +907,11 @@
     endfunction
 
     // Back-to-back frames with the SOF in the second or third intermission
-    // bit, the bus 3% fast or slow, and the sample point at 75%
+    // bit and the bus 3% fast or slow. The sample point stays in the middle
+    // of the bit, since at 75% a receiver 3% slow samples the next bit
+    // after ten bits without a falling edge. With the SOF in the second
+    // intermission bit a slow receiver decides exactly nine recessive bits
+    // before it.
     task can_back_to_back();
       lvt_config configuration;
       lvt_can_gen gen;
@@ -879,8 +921,9 @@
       for (int unsigned index = 0; index < 4; index++) begin
         configuration = quiet_config(PROTO_CAN);
         configuration.slots[0].mismatch_ppm = index[0] ? MismatchMaxPpm : -MismatchMaxPpm;
-        configuration.slots[0].sample_int = configuration.slots[0].period_int * 3 / 4;
-        configuration.slots[0].sample_frac = 0;
+        configuration.slots[0].period_int = pick(16, 64);
+        configuration.slots[0].jitter = 0;
+        centre_timing(configuration.slots[0]);
         configuration.finish();
         only_comparators(configuration, 4'b0001, 0);
         configuration.cmp[0][0] = equal(CAN_EOF, 32'h7F, 32'h7F);
