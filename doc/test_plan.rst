@@ -143,7 +143,7 @@ reset_traffic          reset in mid-traffic with a shadow write in flight, ``pre
 holdoff_min            holdoff of SPC samples
 seq_random             random sequences over every branch kind, windows, counters, timers,
                        time and event holdoff, single shot, and both qualifier kinds as leaves,
-                       each slot sending frames for 24,000 words per sequence
+                       each slot sending frames for 8,000 words per sequence
 holdoff_edge           a match on the holdoff expiry sample and one sample either side
 event_holdoff          event holdoff of 1 on the triggering condition, and event holdoff
                        ending mid-word

@@ -254,7 +254,8 @@
     bit keep_frames;
     int unsigned force_intermission;  // 1 or 2 puts every SOF inside the intermission
     bit plain_frames;  // clean frames, DLC up to 8, full intermission
-    int unsigned phase_spread;  // idle of up to this many samples moves the next SOF in its word
+    bit step_phase;  // each SOF after a full intermission lands one position further in its word
+    int unsigned phase_steps;
     int unsigned error_idle;  // recessive bits added after an error tail
 
     function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
@@ -322,7 +323,10 @@
       if (frame.faulty()) horizon = horizon + longint'($ceil(real'(error_idle) * period));
       if (frame.intermission == CanIntermission) begin
         horizon = horizon + longint'($floor(real'(frame.idle_bits) * period));
-        if (phase_spread > 0) horizon = horizon + frame.fill_seed[31:24] % phase_spread;
+        if (step_phase) begin
+          horizon = horizon + (longint'(phase_steps * 5) + stim.spc - horizon % stim.spc) % stim.spc;
+          phase_steps++;
+        end
       end
       flush_line(LineData, horizon);
       if (frame.faulty()) errors_sent++;

@@ -2021,6 +2021,7 @@ package lvt_tb_pkg;
     int unsigned reach;  // data changes fall this close to a clock edge
     int unsigned pulse_min;
     int unsigned pulse_max;
+    int unsigned longest = 1 << 16;  // pulse width cap
 
     function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
       super.new(stim, setup, glitch_n);
@@ -2065,6 +2066,10 @@ package lvt_tb_pkg;
           2: width = near(pulse_max);
           default: width = pick(1, 120);
         endcase
+
+        // Limits reach 2^32 - 1 samples, and the drain before the next
+        // commit waits for the trailing edge, so long pulses are cut.
+        if (width > longest) width = longest;
         toggle(setup.channel[LineData], horizon + 1);
         toggle(setup.channel[LineData], horizon + 1 + width);
         horizon = horizon + 1 + width + pick(0, 60);

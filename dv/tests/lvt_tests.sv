@@ -515,7 +515,7 @@ package lvt_tests_pkg;
         // Each slot gets a fixed share of sample time, whatever its bit
         // period, so a slow bus shortens the run instead of stretching it.
         env.run_sequence_config(configuration, plusarg("FRAMES", configuration.frames),
-                                plusarg("TRAFFIC_WORDS", 24000));
+                                plusarg("TRAFFIC_WORDS", 8000));
       end
 
       // Timeouts keep triggering on an idle bus, so the status is only

@@ -121,7 +121,7 @@
     longint unsigned probe_errors;
     longint unsigned boundary_edges;
     longint unsigned focus_records;
-    int unsigned phase_spread;  // for CAN generators of run_probed
+    bit step_phase;  // for CAN generators of run_probed
     bit probe_raw[NumLines][$];
     bit probe_level[NumLines][$];  // members, since a queue argument is copied on every call
     longint unsigned probe_first;
@@ -321,7 +321,7 @@
       end
       if ($cast(can, gen)) begin
         can.plain_frames = $test$plusargs("CAN_PLAIN");
-        can.phase_spread = phase_spread;
+        can.step_phase = step_phase;
       end
       if (probe) begin
         void'(keep(gen));
@@ -874,7 +874,7 @@
         start_predicted = env.scoreboard.predicted;
         start_captured = env.acq.captured;
         boundary_edges = 0;
-        phase_spread = 2 * build.spc;
+        step_phase = 1;
         run_probed(configuration, base.plusarg("FRAMES", 40), 1, gen);
         count_boundary_edges(configuration);
         expect_records(three ? "CAN three decisions a word" : "CAN two decisions a word",
