@@ -106,8 +106,9 @@ output stage, which is 10 clocks after the accept clock of the following
 word, or the state set by a commit or DISARM from the clock after it. The
 slot run bits are the model's slot controller states for that same word, so
 a commit shows in them only when its RESYNC word reaches the output stage.
-They are compared only in runs with ``+RUN_BITS``. A STATUS read follows
-every ARM write.
+They are compared only in runs with ``+RUN_BITS``, which the default list
+gives ``commit_armed``, ``reset_traffic``, ``slot_wake`` and ``slot_sleep``.
+A STATUS read follows every ARM write.
 
 Configurations are drawn by one ``randomize()`` call each, with weighted
 constraints over the whole specified range: every comparator kind, field
