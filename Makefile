@@ -122,3 +122,29 @@ test-long:
 include dv/xcheck/xcheck.mk
 include dv/mutants/mutants.mk
 include syn/syn.mk
+
+# SELF-TEST FAULT COVERAGE
+# kyupy 0.0.6 needs Python 3.12 or newer, which is the system Python here, not the
+# one first on PATH. The run takes hours and stays out of ci.
+BIST_COV := build/bist_coverage
+BIST_PYTHON ?= /usr/bin/python3
+BIST_COV_ARGS ?=
+
+.PHONY: bist-coverage
+
+$(BIST_COV)/venv/ready:
+	@rm -rf $(BIST_COV)/venv
+	$(BIST_PYTHON) -m venv $(BIST_COV)/venv
+	$(BIST_COV)/venv/bin/pip install -q kyupy==0.0.6 numba
+	@touch $@
+
+$(BIST_COV)/netlist.v: $(SYN_RTL) dv/bist_coverage/netlist.tcl dv/bist_coverage/lvt_cov_tree_seq.sv
+	@mkdir -p $(@D)
+	@rm -f $@
+	TMPDIR=/tmp LVT_WORK=$(@D) yosys -q -l $(@D)/yosys.log -c dv/bist_coverage/netlist.tcl \
+	  > $(@D)/yosys.out 2>&1 || { tail -n 20 $(@D)/yosys.log; exit 1; }
+
+bist-coverage: $(BIST_COV)/venv/ready $(BIST_COV)/netlist.v
+	set -o pipefail; NUMBA_NUM_THREADS=1 NUMBA_CACHE_DIR=$(BIST_COV)/numba \
+	  $(BIST_COV)/venv/bin/python dv/bist_coverage/coverage.py $(BIST_COV)/netlist.v \
+	  $(BIST_COV_ARGS) 2>&1 | tee $(BIST_COV)/coverage.log

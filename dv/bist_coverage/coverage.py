@@ -1,0 +1,601 @@
+"""Stuck-at fault coverage of the TREE self-test session on the tree and sequencer netlist."""
+
+import argparse
+import math
+import random
+import sys
+import time
+
+import numba
+import numpy as np
+from kyupy import sim, verilog
+from kyupy.techlib import TechLib
+
+import patterns
+
+# Yosys fine cells as kyupy primitives. A reset flop becomes a plain one behind a gate,
+# which matches the async reset while rst_ni is a constant during the session.
+YOSYS_CELLS = TechLib(r"""
+$_BUF_    input(A)     output(Y) Y=BUF1(A) ;
+$_NOT_    input(A)     output(Y) Y=INV1(A) ;
+$_AND_    input(A,B)   output(Y) Y=AND2(A,B) ;
+$_NAND_   input(A,B)   output(Y) Y=NAND2(A,B) ;
+$_OR_     input(A,B)   output(Y) Y=OR2(A,B) ;
+$_NOR_    input(A,B)   output(Y) Y=NOR2(A,B) ;
+$_XOR_    input(A,B)   output(Y) Y=XOR2(A,B) ;
+$_XNOR_   input(A,B)   output(Y) Y=XNOR2(A,B) ;
+$_MUX_    input(A,B,S) output(Y) Y=MUX21(A,B,S) ;
+$_DFF_P_  input(C,D)   output(Q) Q=DFF(D,C) ;
+$_DFF_PN0_ input(C,R,D) output(Q) DR=AND2(D,R) Q=DFF(DR,C) ;
+$_DFF_PN1_ input(C,R,D) output(Q) RN=INV1(R) DS=OR2(D,RN) Q=DFF(DS,C) ;
+""")
+
+UNITS = ('u_tree.', 'u_seq.')
+ONES = np.uint64(0xFFFF_FFFF_FFFF_FFFF)
+OP_CODES = {name: int(np.int32(getattr(sim, name))) for name in (
+    'BUF1', 'INV1', 'AND2', 'NAND2', 'OR2', 'NOR2', 'XOR2', 'XNOR2', 'MUX21')}
+OP_BUF1, OP_INV1 = OP_CODES['BUF1'], OP_CODES['INV1']
+OP_AND2, OP_NAND2 = OP_CODES['AND2'], OP_CODES['NAND2']
+OP_OR2, OP_NOR2 = OP_CODES['OR2'], OP_CODES['NOR2']
+OP_XOR2, OP_XNOR2 = OP_CODES['XOR2'], OP_CODES['XNOR2']
+OP_MUX21 = OP_CODES['MUX21']
+
+# Tree outputs are 2 clocks after the word's tree input, sequencer outputs 4.
+TREE_LATENCY = 2
+SEQ_LATENCY = 4
+SAMPLE_TREE = 1
+SAMPLE_SEQ = 2
+SAMPLE_ALL = 4
+
+
+# SIMULATION KERNEL
+@numba.njit(cache=True)
+def simulate(ops, locs, val, pi_locs, pi_state, change_start, change_pi, change_value,
+             ff_in, ff_out, fault_slot, and_mask, or_mask, first, last, sample, term_kind,
+             term_xor, term_gate, term_gate_n, term_good, detect, record):
+    nwords = val.shape[1]
+    n_terms = term_kind.shape[0]
+    ones = np.uint64(0xFFFF_FFFF_FFFF_FFFF)
+    zero = np.uint64(0)
+    BUF1, INV1, AND2, NAND2, OR2, NOR2, XOR2, XNOR2, MUX21 = (
+        OP_BUF1, OP_INV1, OP_AND2, OP_NAND2, OP_OR2, OP_NOR2, OP_XOR2, OP_XNOR2, OP_MUX21)
+    acc = np.zeros(nwords, dtype=np.uint64)
+    for p in range(pi_locs.shape[0]):
+        for w in range(nwords):
+            val[pi_locs[p], w] = ones if pi_state[p] else zero
+    for t in range(first, last):
+        # Inputs of this clock
+        for k in range(change_start[t], change_start[t + 1]):
+            p = change_pi[k]
+            pi_state[p] = change_value[k]
+            for w in range(nwords):
+                val[pi_locs[p], w] = ones if change_value[k] else zero
+
+        # Combinational logic in level order
+        for i in range(ops.shape[0]):
+            op = ops[i, 0]
+            o = locs[ops[i, 1]]
+            a = locs[ops[i, 2]]
+            b = locs[ops[i, 3]]
+            s = locs[ops[i, 4]]
+            if op == BUF1:
+                for w in range(nwords):
+                    val[o, w] = val[a, w]
+            elif op == INV1:
+                for w in range(nwords):
+                    val[o, w] = ~val[a, w]
+            elif op == AND2:
+                for w in range(nwords):
+                    val[o, w] = val[a, w] & val[b, w]
+            elif op == NAND2:
+                for w in range(nwords):
+                    val[o, w] = ~(val[a, w] & val[b, w])
+            elif op == OR2:
+                for w in range(nwords):
+                    val[o, w] = val[a, w] | val[b, w]
+            elif op == NOR2:
+                for w in range(nwords):
+                    val[o, w] = ~(val[a, w] | val[b, w])
+            elif op == XOR2:
+                for w in range(nwords):
+                    val[o, w] = val[a, w] ^ val[b, w]
+            elif op == XNOR2:
+                for w in range(nwords):
+                    val[o, w] = ~(val[a, w] ^ val[b, w])
+            elif op == MUX21:
+                for w in range(nwords):
+                    val[o, w] = (val[a, w] & ~val[s, w]) | (val[b, w] & val[s, w])
+            else:
+                raise ValueError('unknown primitive')
+            f = fault_slot[ops[i, 1]]
+            if f >= 0:
+                for w in range(nwords):
+                    val[o, w] = (val[o, w] & and_mask[f, w]) | or_mask[f, w]
+
+        # Compare the signature inputs with the good machine
+        if sample[t] != 0:
+            for j in range(n_terms):
+                if (term_kind[j] & sample[t]) == 0:
+                    continue
+                for w in range(nwords):
+                    acc[w] = zero
+                for x in range(term_xor.shape[1]):
+                    if term_xor[j, x] >= 0:
+                        for w in range(nwords):
+                            acc[w] ^= val[term_xor[j, x], w]
+                if term_gate[j] >= 0:
+                    for w in range(nwords):
+                        acc[w] &= val[term_gate[j], w]
+                if term_gate_n[j] >= 0:
+                    for w in range(nwords):
+                        acc[w] &= ~val[term_gate_n[j], w]
+                if record.shape[0] > 0:
+                    record[t, j] = np.uint8(acc[0] & np.uint64(1))
+                good = ones if term_good[t, j] else zero
+                for w in range(nwords):
+                    detect[w] |= acc[w] ^ good
+
+        # Clock edge
+        for k in range(ff_in.shape[0]):
+            for w in range(nwords):
+                val[ff_in[k], w] = val[ff_out[k], w]
+
+
+# NETLIST
+class Netlist:
+    def __init__(self, path):
+        started = time.time()
+        self.circuit = verilog.load(path, tlib=YOSYS_CELLS)
+        self.circuit.resolve_tlib_cells(YOSYS_CELLS)
+        self.ops_model = sim.SimOps(self.circuit)
+        model = self.ops_model
+        self.ops = np.ascontiguousarray(model.ops[:, :6]).astype(np.int32)
+        self.locs = model.c_locs.astype(np.int32)
+        self.loc_count = int(model.c_len)
+        bad = set(int(k) for k in np.unique(self.ops[:, 0])) - set(OP_CODES.values())
+        if bad:
+            raise SystemExit(f'netlist has primitives outside the kernel: {bad}')
+
+        # Ports and flip-flops
+        s_nodes = self.circuit.s_nodes
+        io_count = len(self.circuit.io_nodes)
+        self.inputs = {}
+        self.outputs = {}
+        for index, node in enumerate(self.circuit.io_nodes):
+            if len(node.ins) == 0:
+                self.inputs[node.name] = int(self.locs[model.ppi_offset + index])
+            else:
+                self.outputs[node.name] = int(self.locs[model.ppo_offset + index])
+        flops = [i for i in range(io_count, len(s_nodes))]
+        self.ff_in = np.array([self.locs[model.ppi_offset + i] for i in flops], dtype=np.int32)
+        self.ff_out = np.array([self.locs[model.ppo_offset + i] for i in flops], dtype=np.int32)
+        self.load_seconds = time.time() - started
+
+    def stats(self):
+        kinds = {}
+        for node in self.circuit.nodes:
+            if node.kind != '__fork__' and node.kind not in ('input', 'output'):
+                kinds[node.kind] = kinds.get(node.kind, 0) + 1
+        return kinds
+
+    # FAULTS
+    def faults(self):
+        """Collapsed stuck-at faults on the lines of the two units.
+
+        Returns a list of classes, each a list of (line, value) with the representative first.
+        """
+        circuit = self.circuit
+        simulated = set(int(x) for x in self.ops[:, 1])
+
+        def in_unit(node):
+            return node is not None and node.name.startswith(UNITS)
+
+        sites = []
+        for line in circuit.lines:
+            if line is None or line.index not in simulated:
+                continue
+            driver, reader = line.driver, line.reader
+            if in_unit(driver) or in_unit(reader):
+                sites.append(line)
+            elif driver.kind == 'input' and reader.kind == '__fork__':
+                readers = [out.reader for out in reader.outs if out is not None]
+                if readers and all(in_unit(r) for r in readers):
+                    sites.append(line)
+        site_set = set(line.index for line in sites)
+
+        parent = {}
+
+        def find(item):
+            while parent.get(item, item) != item:
+                parent[item] = parent.get(parent[item], parent[item])
+                item = parent[item]
+            return item
+
+        def union(a, b):
+            if a[0] not in site_set or b[0] not in site_set:
+                return
+            ra, rb = find(a), find(b)
+            if ra != rb:
+                parent[rb] = ra
+
+        # Equivalence rules: a fanout-free wire, buffer and inverter, and the
+        # controlling value of AND, NAND, OR and NOR inputs.
+        controlling = {'AND': (0, 0), 'NAND': (0, 1), 'OR': (1, 1), 'NOR': (1, 0)}
+        for node in circuit.nodes:
+            outs = [line for line in node.outs if line is not None]
+            ins = [line for line in node.ins if line is not None]
+            kind = node.kind.upper()
+            if kind == '__FORK__':
+                if len(outs) == 1 and ins:
+                    for v in (0, 1):
+                        union((ins[0].index, v), (outs[0].index, v))
+                continue
+            if len(outs) != 1 or 'DFF' in kind:
+                continue
+            out = outs[0].index
+            base = kind.rstrip('0123456789')
+            if base == 'BUF':
+                for v in (0, 1):
+                    union((out, v), (ins[0].index, v))
+            elif base == 'INV':
+                for v in (0, 1):
+                    union((out, 1 - v), (ins[0].index, v))
+            elif base in controlling:
+                in_value, out_value = controlling[base]
+                for line in ins:
+                    union((out, out_value), (line.index, in_value))
+
+        classes = {}
+        for line in sites:
+            for v in (0, 1):
+                classes.setdefault(find((line.index, v)), []).append((line.index, v))
+        result = []
+        for members in classes.values():
+            result.append(sorted(members))
+        result.sort()
+        return result, len(sites)
+
+    def describe(self, line_index, value):
+        line = self.circuit.lines[line_index]
+        driver = line.driver.name if line.driver is not None else '?'
+        reader = line.reader.name if line.reader is not None else '?'
+        pin = line.reader_pin if line.reader_pin is not None else ''
+        return f'SA{value} {driver} -> {reader}:{pin}'
+
+
+# STIMULUS
+def port_bits(netlist, name, count):
+    if count == 1 and name in netlist.inputs:
+        return [netlist.inputs[name]]
+    return [netlist.inputs.get(f'{name}[{i}]', -1) for i in range(count)]
+
+
+class Stimulus:
+    def __init__(self, netlist, words, seed):
+        self.session = patterns.Session(words=words, seed=seed)
+        bit_locs = []
+        layout = []
+        for name, count in patterns.PORT_WIDTHS.items():
+            locs = port_bits(netlist, name, count)
+            layout.append((name, len(bit_locs), count))
+            bit_locs += locs
+        known = set(bit_locs)
+        extra = [loc for name, loc in netlist.inputs.items() if loc not in known and name != 'clk_i']
+        if extra:
+            raise SystemExit(f'netlist inputs without stimulus: {extra[:8]}')
+
+        # Bits optimized away leave -1; they keep a slot so that the layout holds.
+        used = [i for i, loc in enumerate(bit_locs) if loc >= 0]
+        self.pi_locs = np.array([bit_locs[i] for i in used], dtype=np.int32)
+        position = {i: n for n, i in enumerate(used)}
+
+        changes_start = [0]
+        changes_pi = []
+        changes_value = []
+        self.word_clock = []
+        previous = {}
+        clock = 0
+        for values, word in self.session.clocks():
+            for name, offset, count in layout:
+                value = values[name]
+                if previous.get(name) == value:
+                    continue
+                old = previous.get(name, 0)
+                diff = value ^ old
+                while diff:
+                    low = diff & -diff
+                    bit = low.bit_length() - 1
+                    index = offset + bit
+                    if index in position:
+                        changes_pi.append(position[index])
+                        changes_value.append(1 if value & low else 0)
+                    diff ^= low
+                previous[name] = value
+            changes_start.append(len(changes_pi))
+            if word is not None:
+                self.word_clock.append(clock)
+            clock += 1
+        self.clocks = clock
+        self.change_start = np.array(changes_start, dtype=np.int64)
+        self.change_pi = np.array(changes_pi, dtype=np.int32)
+        self.change_value = np.array(changes_value, dtype=np.uint8)
+
+    def pi_state_at(self, clock):
+        state = np.zeros(len(self.pi_locs), dtype=np.uint8)
+        stop = self.change_start[clock]
+        state[self.change_pi[:stop]] = 0
+        for k in range(stop):
+            state[self.change_pi[k]] = self.change_value[k]
+        return state
+
+
+# SIGNATURE TERMS
+def signature_terms(netlist):
+    """Bit terms of the record MISR input per word: (kind, xor list, gate, gate_n, V bit)."""
+    out = netlist.outputs
+
+    def po(name, bit=None):
+        key = name if bit is None else f'{name}[{bit}]'
+        if key not in out:
+            raise SystemExit(f'netlist output missing: {key}')
+        return out[key]
+
+    terms = []
+    arm = [po('arm_state_o', b) for b in range(2)]
+    trigger = po('trigger_o')
+    rearm = po('rearm_o')
+    terms += [(SAMPLE_SEQ, [arm[0]], -1, -1, 0), (SAMPLE_SEQ, [arm[1]], -1, -1, 1)]
+    terms += [(SAMPLE_SEQ, [po('state_o', b)], arm[0], arm[1], 2 + b) for b in range(3)]
+    terms += [(SAMPLE_SEQ, [trigger], -1, -1, 5)]
+    terms += [(SAMPLE_SEQ, [po('trig_pos_o', b)], trigger, -1, 6 + b) for b in range(4)]
+    terms += [(SAMPLE_SEQ, [po('trig_state_o', b)], trigger, -1, 10 + b) for b in range(3)]
+    terms += [(SAMPLE_SEQ, [po('trig_source_o', b)], trigger, -1, 13 + b) for b in range(3)]
+    terms += [(SAMPLE_SEQ, [po('trig_field_o', b)], trigger, -1, 16 + b) for b in range(6)]
+    terms += [(SAMPLE_SEQ, [rearm], -1, -1, 22)]
+    terms += [(SAMPLE_SEQ, [po('rearm_pos_o', b)], rearm, -1, 23 + b) for b in range(4)]
+    terms += [(SAMPLE_SEQ, [po('overrun_o')], -1, -1, 27)]
+    spc = patterns.SPC
+    for p in range(spc):
+        fires = [po('fire_o', c * spc + p) for c in range(patterns.NUM_CONDITIONS)]
+        terms.append((SAMPLE_TREE, fires, -1, -1, 28 + p))
+
+    # Word valid at both outputs, watched in the good machine only
+    terms.append((SAMPLE_ALL, [po('tree_tag_o', 3)], -1, -1, -1))
+    terms.append((SAMPLE_ALL, [po('tag_o', 3)], -1, -1, -1))
+    return terms
+
+
+def term_arrays(terms):
+    width = max(len(t[1]) for t in terms)
+    kind = np.array([t[0] for t in terms], dtype=np.int32)
+    xor = np.full((len(terms), width), -1, dtype=np.int32)
+    for j, t in enumerate(terms):
+        xor[j, :len(t[1])] = t[1]
+    gate = np.array([t[2] for t in terms], dtype=np.int32)
+    gate_n = np.array([t[3] for t in terms], dtype=np.int32)
+    return kind, xor, gate, gate_n
+
+
+def misr_signature(vectors):
+    state = 0
+    for v in vectors:
+        state = ((state << 1) ^ (0x1B if state >> 63 else 0) ^ v) & 0xFFFF_FFFF_FFFF_FFFF
+    signature = 0
+    for i in range(63, -1, -1):
+        bit = (state >> i) & 1
+        top = signature >> 31
+        signature = (((signature << 1) | bit) ^ (0x04C1_1DB7 if top else 0)) & 0xFFFF_FFFF
+    return state, signature
+
+
+# RUNNER
+class Runner:
+    def __init__(self, netlist, stimulus):
+        self.netlist = netlist
+        self.stimulus = stimulus
+        self.terms = signature_terms(netlist)
+        self.kind, self.xor, self.gate, self.gate_n = term_arrays(self.terms)
+        clocks = stimulus.clocks
+        self.sample = np.zeros(clocks, dtype=np.int32)
+        for clock in stimulus.word_clock:
+            self.sample[clock + TREE_LATENCY] |= SAMPLE_TREE
+            self.sample[clock + SEQ_LATENCY] |= SAMPLE_SEQ
+        self.good = np.zeros((clocks, len(self.terms)), dtype=np.uint8)
+
+    def machine(self, nwords, faults):
+        netlist = self.netlist
+        val = np.zeros((netlist.loc_count, nwords), dtype=np.uint64)
+        slots = np.full(len(netlist.locs), -1, dtype=np.int32)
+        lines = sorted(set(line for line, _ in faults))
+        and_mask = np.full((max(len(lines), 1), nwords), ONES, dtype=np.uint64)
+        or_mask = np.zeros((max(len(lines), 1), nwords), dtype=np.uint64)
+        for n, line in enumerate(lines):
+            slots[line] = n
+        for bit, (line, value) in enumerate(faults):
+            word, shift = divmod(bit, 64)
+            if value:
+                or_mask[slots[line], word] |= np.uint64(1) << np.uint64(shift)
+            else:
+                and_mask[slots[line], word] &= ~(np.uint64(1) << np.uint64(shift))
+        return val, slots, and_mask, or_mask
+
+    def run(self, val, slots, and_mask, or_mask, first, last, pi_state, record=None):
+        st = self.stimulus
+        nwords = val.shape[1]
+        detect = np.zeros(nwords, dtype=np.uint64)
+        if record is None:
+            record = np.zeros((0, 0), dtype=np.uint8)
+        sample = self.sample if record.shape[0] == 0 else self.sample | SAMPLE_ALL
+        simulate(self.netlist.ops, self.netlist.locs, val, st.pi_locs, pi_state,
+                 st.change_start, st.change_pi, st.change_value, self.netlist.ff_in,
+                 self.netlist.ff_out, slots, and_mask, or_mask, first, last, sample,
+                 self.kind, self.xor, self.gate, self.gate_n, self.good, detect, record)
+        return detect
+
+    def good_machine(self):
+        val, slots, and_mask, or_mask = self.machine(1, [])
+        record = np.zeros(self.good.shape, dtype=np.uint8)
+        pi_state = np.zeros(len(self.stimulus.pi_locs), dtype=np.uint8)
+        self.run(val, slots, and_mask, or_mask, 0, self.stimulus.clocks, pi_state, record)
+        self.good[:] = record
+        vectors = []
+        for clock in self.stimulus.word_clock:
+            v = 0
+            for j, term in enumerate(self.terms):
+                if term[0] == SAMPLE_ALL:
+                    continue
+                sample_clock = clock + (TREE_LATENCY if term[0] == SAMPLE_TREE else SEQ_LATENCY)
+                v |= int(record[sample_clock, j]) << term[4]
+            vectors.append(v)
+        return vectors
+
+
+def windows(clocks, first_length):
+    start, length = 0, first_length
+    while start < clocks:
+        stop = min(clocks, start + length)
+        yield start, stop
+        start, length = stop, length * 2
+
+
+def fault_simulation(runner, classes, group_words, first_window, log):
+    """Fault dropping: a fault leaves at the first word whose signature input differs."""
+    netlist = runner.netlist
+    clocks = runner.stimulus.clocks
+    flop_count = len(netlist.ff_in)
+    pending = list(range(len(classes)))
+    states = np.zeros((len(classes), (flop_count + 7) // 8), dtype=np.uint8)
+    detected_at = {}
+    group = group_words * 64
+    for first, last in windows(clocks, first_window):
+        if not pending:
+            break
+        started = time.time()
+        pi_state = runner.stimulus.pi_state_at(first)
+        survivors = []
+        for offset in range(0, len(pending), group):
+            members = pending[offset:offset + group]
+            nwords = (len(members) + 63) // 64
+            faults = [classes[m][0] for m in members]
+            val, slots, and_mask, or_mask = runner.machine(nwords, faults)
+
+            # Flop state of each fault from the previous window
+            if first > 0:
+                packed = states[members]
+                unpacked = np.unpackbits(packed, axis=1, count=flop_count, bitorder='little')
+                machines = np.zeros((flop_count, nwords * 64), dtype=np.uint8)
+                machines[:, :len(members)] = unpacked.T
+                words = np.packbits(machines, axis=1, bitorder='little').view(np.uint64)
+                val[netlist.ff_in] = words
+            detect = runner.run(val, slots, and_mask, or_mask, first, last, pi_state.copy())
+            hits = np.unpackbits(detect.view(np.uint8), bitorder='little')[:len(members)]
+
+            # Keep the state of the faults that go on
+            final = val[netlist.ff_in]
+            flags = np.unpackbits(final.view(np.uint8), axis=1, bitorder='little')
+            for bit, m in enumerate(members):
+                if hits[bit]:
+                    detected_at[m] = last
+                else:
+                    survivors.append(m)
+                    states[m] = np.packbits(flags[:, bit], bitorder='little')
+        log(f'clocks {first}-{last}: {len(pending) - len(survivors)} detected, '
+            f'{len(survivors)} left, {time.time() - started:.1f} s')
+        pending = survivors
+    return detected_at, pending
+
+
+def wilson(hits, total, z=1.96):
+    if total == 0:
+        return 0.0, 0.0
+    p = hits / total
+    centre = (p + z * z / (2 * total)) / (1 + z * z / total)
+    half = z * math.sqrt(p * (1 - p) / total + z * z / (4 * total * total)) / (1 + z * z / total)
+    return centre - half, centre + half
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('netlist')
+    parser.add_argument('--words', type=int, default=65536)
+    parser.add_argument('--seed', type=lambda s: int(s, 0), default=0)
+    parser.add_argument('--sample', type=int, default=0, help='simulate a random sample of faults')
+    parser.add_argument('--sample-seed', type=int, default=1)
+    parser.add_argument('--group-words', type=int, default=32)
+    parser.add_argument('--first-window', type=int, default=512)
+    parser.add_argument('--target', type=float, default=90.0)
+    args = parser.parse_args()
+    numba.set_num_threads(1)
+
+    def log(text):
+        print(text, flush=True)
+
+    netlist = Netlist(args.netlist)
+    log(f'netlist: {len(netlist.circuit.nodes)} nodes, {len(netlist.ops)} primitives, '
+        f'{len(netlist.ff_in)} flip-flops, loaded in {netlist.load_seconds:.0f} s')
+    log('cells: ' + ', '.join(f'{k} {v}' for k, v in sorted(netlist.stats().items())))
+
+    stimulus = Stimulus(netlist, args.words, args.seed)
+    log(f'session: {args.words} words, seed {args.seed:#010x}, {stimulus.clocks} clocks')
+
+    runner = Runner(netlist, stimulus)
+    started = time.time()
+    vectors = runner.good_machine()
+    good_seconds = time.time() - started
+    state, signature = misr_signature(vectors)
+    check_latency(runner, log)
+    log(f'good machine: {good_seconds:.1f} s, record MISR {state:#018x}, '
+        f'BIST_SIG_REC {signature:#010x}')
+
+    classes, site_count = netlist.faults()
+    total_faults = sum(len(c) for c in classes)
+    log(f'faults: {total_faults} stuck-at on {site_count} lines, {len(classes)} after collapsing')
+
+    chosen = list(range(len(classes)))
+    if args.sample and args.sample < len(classes):
+        chosen = sorted(random.Random(args.sample_seed).sample(chosen, args.sample))
+        log(f'sample: {len(chosen)} collapsed faults drawn uniformly (seed {args.sample_seed})')
+    simulated = [classes[i] for i in chosen]
+    started = time.time()
+    detected_at, undetected = fault_simulation(runner, simulated, args.group_words,
+                                               args.first_window, log)
+    log(f'fault simulation: {time.time() - started:.0f} s')
+
+    for m in undetected:
+        line, value = simulated[m][0]
+        log(f'undetected: {netlist.describe(line, value)} (class of {len(simulated[m])})')
+    hits = len(detected_at)
+    total = len(simulated)
+    coverage = 100.0 * hits / total
+    weighted = sum(len(simulated[m]) for m in detected_at)
+    weighted_total = sum(len(c) for c in simulated)
+    if len(chosen) < len(classes):
+        low, high = wilson(hits, total)
+        log(f'coverage (sample of {total} of {len(classes)} collapsed faults): {coverage:.2f}% '
+            f'({hits}/{total}), 95% interval {100 * low:.2f}% to {100 * high:.2f}%')
+    else:
+        log(f'coverage: {coverage:.2f}% of collapsed faults ({hits}/{total}), '
+            f'{100.0 * weighted / weighted_total:.2f}% of uncollapsed ({weighted}/{weighted_total})')
+    if coverage < args.target:
+        log(f'FAIL: coverage below {args.target}%')
+        return 1
+    log('PASS')
+    return 0
+
+
+def check_latency(runner, log):
+    """The good machine must show each word at the tree and sequencer outputs where expected."""
+    words = np.array(runner.stimulus.word_clock)
+    for column, latency, name in ((-2, TREE_LATENCY, 'tree'), (-1, SEQ_LATENCY, 'sequencer')):
+        seen = np.flatnonzero(runner.good[:, column])
+        expected = words + latency
+        if len(seen) != len(expected) or np.any(seen != expected):
+            offsets = sorted(set((seen[:len(words)] - words[:len(seen)]).tolist()))[:5]
+            raise SystemExit(f'{name} output: {len(seen)} valid words for {len(words)} inputs, '
+                             f'offsets {offsets}; the signature would sample the wrong clocks')
+    log(f'good machine: every word valid at the tree output after {TREE_LATENCY} clocks '
+        f'and at the sequencer output after {SEQ_LATENCY}')
+
+
+if __name__ == '__main__':
+    sys.exit(main())
