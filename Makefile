@@ -146,5 +146,5 @@ $(BIST_COV)/netlist.v: $(SYN_RTL) dv/bist_coverage/netlist.tcl dv/bist_coverage/
 
 bist-coverage: $(BIST_COV)/venv/ready $(BIST_COV)/netlist.v
 	set -o pipefail; NUMBA_NUM_THREADS=1 NUMBA_CACHE_DIR=$(BIST_COV)/numba \
-	  $(BIST_COV)/venv/bin/python dv/bist_coverage/coverage.py $(BIST_COV)/netlist.v \
+	  $(BIST_COV)/venv/bin/python dv/bist_coverage/faultsim.py $(BIST_COV)/netlist.v \
 	  $(BIST_COV_ARGS) 2>&1 | tee $(BIST_COV)/coverage.log

@@ -14,8 +14,6 @@ module lvt_cov_tree_seq
     input logic rst_ni,
 
     // TREE
-    input logic [NUM_SLOTS-1:0] slot_enable_i,
-    input logic [NUM_SLOTS-1:0] slot_restart_i,
     input cmp_cfg_t [NUM_SLOTS-1:0][NumComparators-1:0] cmp_cfg_i,
     input cond_cfg_t [NUM_CONDITIONS-1:0] cond_cfg_i,
     input word_tag_t tag_i,
@@ -31,6 +29,7 @@ module lvt_cov_tree_seq
     input logic disarm_i,
     input logic [EpochW-1:0] epoch_i,
     input logic single_shot_i,
+    input logic test_i,
     input branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_i,
     input counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_i,
     input timer_cfg_t [NUM_TIMERS-1:0] timer_cfg_i,
@@ -48,15 +47,32 @@ module lvt_cov_tree_seq
     output arm_state_e arm_state_o,
     output logic [StateW-1:0] state_o,
     output logic overrun_o,
-    output logic [NUM_SLOTS-1:0] slot_enable_o,
-    output logic [NUM_SLOTS-1:0] slot_restart_o,
+    output logic step_overrun_o,
     output logic [NUM_SLOTS-1:0] slot_run_o
 );
+
+  localparam int unsigned SlotDelay = 3;  // bitrec input, cycle 4, to the tree, cycle 7
+
 
   word_tag_t tree_tag;
   logic [NUM_CONDITIONS-1:0][SPC-1:0] fire;
   logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source;
   field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field;
+  logic [NUM_SLOTS-1:0] slot_enable;
+  logic [NUM_SLOTS-1:0] slot_restart;
+  logic [SlotDelay-1:0][NUM_SLOTS-1:0] slot_enable_q;
+  logic [SlotDelay-1:0][NUM_SLOTS-1:0] slot_restart_q;
+
+  // SLOT CONTROL DELAY
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_enable_q <= '0;
+      slot_restart_q <= '0;
+    end else begin
+      slot_enable_q <= {slot_enable_q[SlotDelay-2:0], slot_enable};
+      slot_restart_q <= {slot_restart_q[SlotDelay-2:0], slot_restart};
+    end
+  end
 
   lvt_tree #(
       .NUM_SLOTS(NUM_SLOTS),
@@ -66,8 +82,8 @@ module lvt_cov_tree_seq
   ) u_tree (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .slot_enable_i(slot_enable_i),
-      .slot_restart_i(slot_restart_i),
+      .slot_enable_i(slot_enable_q[SlotDelay-1]),
+      .slot_restart_i(slot_restart_q[SlotDelay-1]),
       .cmp_cfg_i(cmp_cfg_i),
       .cond_cfg_i(cond_cfg_i),
       .tag_i(tag_i),
@@ -95,6 +111,7 @@ module lvt_cov_tree_seq
       .disarm_i(disarm_i),
       .epoch_i(epoch_i),
       .single_shot_i(single_shot_i),
+      .test_i(test_i),
       .branch_cfg_i(branch_cfg_i),
       .counter_cfg_i(counter_cfg_i),
       .timer_cfg_i(timer_cfg_i),
@@ -117,8 +134,9 @@ module lvt_cov_tree_seq
       .arm_state_o(arm_state_o),
       .state_o(state_o),
       .overrun_o(overrun_o),
-      .slot_enable_o(slot_enable_o),
-      .slot_restart_o(slot_restart_o),
+      .step_overrun_o(step_overrun_o),
+      .slot_enable_o(slot_enable),
+      .slot_restart_o(slot_restart),
       .slot_run_o(slot_run_o)
   );
 

@@ -45,8 +45,13 @@ yosys opt -purge
 # synchronous resets turn into gates in front of D.
 yosys dfflegalize -cell {$_DFF_P_} x -cell {$_DFF_PN0_} x -cell {$_DFF_PN1_} x
 yosys setundef -zero
-yosys abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX
+
+# The gates stay as Yosys maps them. ABC's resynthesis of the sequencer alone ran for
+# more than a quarter of an hour without finishing. No opt pass follows, because
+# opt_dff would fold the enables back into the flip-flops.
+yosys techmap
 yosys opt_clean -purge
+yosys setattr -mod -unset keep_hierarchy
 yosys flatten
 yosys opt_clean -purge
 yosys setundef -zero
@@ -59,4 +64,4 @@ yosys select -assert-none {*}$others
 
 # REPORTS
 yosys tee -q -o $work/stat.txt stat
-yosys write_verilog -noattr -noexpr -nohex -nodec $work/netlist.v
+yosys write_verilog -noattr -noexpr -nohex -nodec -norename $work/netlist.v

@@ -255,7 +255,7 @@ class Session:
     LINE_DELAY = 4
     TREE_DELAY = 7
 
-    def __init__(self, words=65536, seed=0):
+    def __init__(self, words=65536, seed=1):
         self.words = words
         self.seed = seed
 
@@ -270,15 +270,13 @@ class Session:
         fields = [FieldGenerator(self.seed, s) for s in range(NUM_SLOTS)]
         qualifiers = QualifierGenerator(self.seed)
         configuration = Lfsr(self.seed, 9)
-        all_slots = (1 << NUM_SLOTS) - 1
 
-        idle = {'rst_ni': 1, 'slot_enable_i': all_slots, 'slot_restart_i': 0, 'commit_i': 0,
-                'disarm_i': 0, 'single_shot_i': 0, 'slot_cfg_i': 0, 'tag_i': 0, 'line_tag_i': 0,
+        idle = {'rst_ni': 1, 'test_i': 1, 'commit_i': 0, 'disarm_i': 0, 'single_shot_i': 0, 'slot_cfg_i': 0, 'tag_i': 0, 'line_tag_i': 0,
                 'fe_lane_i': 0, 'fe_marker_i': 0, 'qual_valid_i': 0, 'qual_pos_i': 0,
                 'epoch_i': 0, 'cmp_cfg_i': 0, 'cond_cfg_i': 0, 'branch_cfg_i': 0,
                 'counter_cfg_i': 0, 'timer_cfg_i': 0, 'holdoff_cfg_i': 0}
         for _ in range(self.RESET_CLOCKS):
-            yield dict(idle, rst_ni=0), None
+            yield dict(idle, rst_ni=0, test_i=0), None
 
         state = dict(idle)
         epoch = 0
@@ -320,7 +318,6 @@ class Session:
                     values['fe_marker_i'] = pack_array(MARKER_T, markers)
                     values['qual_valid_i'] = valid[0] | (valid[1] << 1)
                     values['qual_pos_i'] = pos[0] | (pos[1] << 4)
-                    values['slot_restart_i'] = all_slots if tree_word == 0 else 0
                     index = word_index
                     word_index += 1
                 yield values, index
@@ -333,7 +330,7 @@ class Session:
 
 
 PORT_WIDTHS = {
-    'rst_ni': 1, 'slot_enable_i': NUM_SLOTS, 'slot_restart_i': NUM_SLOTS,
+    'rst_ni': 1, 'test_i': 1,
     'cmp_cfg_i': width(CMP_T) * NUM_SLOTS * NUM_COMPARATORS,
     'cond_cfg_i': width(COND_T) * NUM_CONDITIONS, 'tag_i': 4,
     'fe_lane_i': width(LANE_T) * NUM_SLOTS * LANES,
@@ -344,3 +341,24 @@ PORT_WIDTHS = {
     'counter_cfg_i': width(COUNTER_T) * NUM_COUNTERS, 'timer_cfg_i': width(TIMER_T) * NUM_TIMERS,
     'holdoff_cfg_i': width(HOLDOFF_T), 'slot_cfg_i': 128 * NUM_SLOTS, 'line_tag_i': 4,
 }
+
+
+def stream_lines(session):
+    """The words at the tree in the format of the testbench dump: a C line for each new
+    configuration, a W line per word and nothing for the signature."""
+
+    def hex_of(value, count):
+        return format(value, f'0{(count + 3) // 4}x')
+
+    config_ports = ['cmp_cfg_i', 'cond_cfg_i', 'branch_cfg_i', 'counter_cfg_i', 'timer_cfg_i',
+                    'holdoff_cfg_i']
+    last = None
+    for values, word in session.clocks():
+        if word is None:
+            continue
+        config = tuple(values[name] for name in config_ports)
+        if config != last:
+            yield 'C ' + ' '.join(hex_of(values[name], PORT_WIDTHS[name]) for name in config_ports)
+            last = config
+        yield 'W ' + ' '.join(hex_of(values[name], PORT_WIDTHS[name]) for name in
+                              ('fe_lane_i', 'fe_marker_i', 'qual_valid_i', 'qual_pos_i', 'test_i'))

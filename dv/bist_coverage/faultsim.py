@@ -3,11 +3,13 @@
 import argparse
 import math
 import random
+import re
 import sys
 import time
 
 import numba
 import numpy as np
+import kyupy
 from kyupy import sim, verilog
 from kyupy.techlib import TechLib
 
@@ -30,7 +32,7 @@ $_DFF_PN0_ input(C,R,D) output(Q) DR=AND2(D,R) Q=DFF(DR,C) ;
 $_DFF_PN1_ input(C,R,D) output(Q) RN=INV1(R) DS=OR2(D,RN) Q=DFF(DS,C) ;
 """)
 
-UNITS = ('u_tree.', 'u_seq.')
+UNIT_NAME = re.compile(r'(^|\\)u_(tree|seq)\.')
 ONES = np.uint64(0xFFFF_FFFF_FFFF_FFFF)
 OP_CODES = {name: int(np.int32(getattr(sim, name))) for name in (
     'BUF1', 'INV1', 'AND2', 'NAND2', 'OR2', 'NOR2', 'XOR2', 'XNOR2', 'MUX21')}
@@ -145,8 +147,15 @@ def simulate(ops, locs, val, pi_locs, pi_state, change_start, change_pi, change_
 class Netlist:
     def __init__(self, path):
         started = time.time()
+
+        # kyupy skips a cell it does not know with a warning, which would silently drop
+        # logic, so every loader warning stops the run.
+        warnings = []
+        kyupy.log.warn = warnings.append
         self.circuit = verilog.load(path, tlib=YOSYS_CELLS)
         self.circuit.resolve_tlib_cells(YOSYS_CELLS)
+        if warnings:
+            raise SystemExit('netlist not read cleanly: ' + '; '.join(warnings[:5]))
         self.ops_model = sim.SimOps(self.circuit)
         model = self.ops_model
         self.ops = np.ascontiguousarray(model.ops[:, :6]).astype(np.int32)
@@ -188,7 +197,7 @@ class Netlist:
         simulated = set(int(x) for x in self.ops[:, 1])
 
         def in_unit(node):
-            return node is not None and node.name.startswith(UNITS)
+            return node is not None and UNIT_NAME.search(node.name) is not None
 
         sites = []
         for line in circuit.lines:
@@ -257,10 +266,12 @@ class Netlist:
 
     def describe(self, line_index, value):
         line = self.circuit.lines[line_index]
-        driver = line.driver.name if line.driver is not None else '?'
-        reader = line.reader.name if line.reader is not None else '?'
-        pin = line.reader_pin if line.reader_pin is not None else ''
-        return f'SA{value} {driver} -> {reader}:{pin}'
+        driver, reader = line.driver, line.reader
+        if driver.kind == '__fork__':
+            return f'SA{value} net {driver.name} at {reader.kind} {reader.name} pin {line.reader_pin}'
+        if reader.kind == '__fork__':
+            return f'SA{value} net {reader.name} (stem)'
+        return f'SA{value} {driver.kind} {driver.name} to {reader.kind} {reader.name}'
 
 
 # STIMULUS
@@ -322,11 +333,24 @@ class Stimulus:
 
     def pi_state_at(self, clock):
         state = np.zeros(len(self.pi_locs), dtype=np.uint8)
-        stop = self.change_start[clock]
-        state[self.change_pi[:stop]] = 0
-        for k in range(stop):
-            state[self.change_pi[k]] = self.change_value[k]
+        apply_changes(state, self.change_pi, self.change_value, 0, self.change_start[clock])
         return state
+
+    def rows(self, clocks):
+        """Input values of the first clocks, one row per clock."""
+        state = np.zeros(len(self.pi_locs), dtype=np.uint8)
+        rows = np.zeros((clocks, len(self.pi_locs)), dtype=np.uint8)
+        for clock in range(clocks):
+            apply_changes(state, self.change_pi, self.change_value, self.change_start[clock],
+                          self.change_start[clock + 1])
+            rows[clock] = state
+        return rows
+
+
+@numba.njit(cache=True)
+def apply_changes(state, change_pi, change_value, first, last):
+    for k in range(first, last):
+        state[change_pi[k]] = change_value[k]
 
 
 # SIGNATURE TERMS
@@ -353,7 +377,7 @@ def signature_terms(netlist):
     terms += [(SAMPLE_SEQ, [po('trig_field_o', b)], trigger, -1, 16 + b) for b in range(6)]
     terms += [(SAMPLE_SEQ, [rearm], -1, -1, 22)]
     terms += [(SAMPLE_SEQ, [po('rearm_pos_o', b)], rearm, -1, 23 + b) for b in range(4)]
-    terms += [(SAMPLE_SEQ, [po('overrun_o')], -1, -1, 27)]
+    terms += [(SAMPLE_SEQ, [po('step_overrun_o')], -1, -1, 27)]
     spc = patterns.SPC
     for p in range(spc):
         fires = [po('fire_o', c * spc + p) for c in range(patterns.NUM_CONDITIONS)]
@@ -450,6 +474,61 @@ class Runner:
         return vectors
 
 
+def cross_check(netlist, pi_locs, pi_rows, faults):
+    """Runs faults one by one in kyupy's LogicSim2V and compares the flop states with the kernel."""
+    from kyupy import logic
+    from kyupy.logic_sim import LogicSim2V
+
+    model = netlist.ops_model
+    reference = LogicSim2V(netlist.circuit, sims=1)
+    loc_to_s = {}
+    for index in range(len(netlist.circuit.io_nodes)):
+        loc_to_s[int(netlist.locs[model.ppi_offset + index])] = index
+    pi_s = np.array([loc_to_s[int(loc)] for loc in pi_locs])
+    flop_s = np.arange(len(netlist.circuit.io_nodes), len(netlist.circuit.s_nodes))
+
+    # Kernel, every fault in its own machine
+    nwords = (len(faults) + 63) // 64
+    val = np.zeros((netlist.loc_count, nwords), dtype=np.uint64)
+    slots = np.full(len(netlist.locs), -1, dtype=np.int32)
+    lines = sorted(set(line for line, _ in faults))
+    and_mask = np.full((max(len(lines), 1), nwords), ONES, dtype=np.uint64)
+    or_mask = np.zeros((max(len(lines), 1), nwords), dtype=np.uint64)
+    for n, line in enumerate(lines):
+        slots[line] = n
+    for bit, (line, value) in enumerate(faults):
+        word, shift = divmod(bit, 64)
+        if value:
+            or_mask[slots[line], word] |= np.uint64(1) << np.uint64(shift)
+        else:
+            and_mask[slots[line], word] &= ~(np.uint64(1) << np.uint64(shift))
+    clocks = len(pi_rows)
+    change_start = np.arange(0, (clocks + 1) * len(pi_locs), len(pi_locs), dtype=np.int64)
+    change_pi = np.tile(np.arange(len(pi_locs), dtype=np.int32), clocks)
+    change_value = np.ascontiguousarray(pi_rows, dtype=np.uint8).reshape(-1)
+    empty_terms = np.zeros(0, dtype=np.int32)
+    simulate(netlist.ops, netlist.locs, val, np.asarray(pi_locs, dtype=np.int32),
+             np.zeros(len(pi_locs), dtype=np.uint8), change_start, change_pi, change_value,
+             netlist.ff_in, netlist.ff_out, slots, and_mask, or_mask, 0, clocks,
+             np.zeros(clocks, dtype=np.int32), empty_terms, np.zeros((0, 1), dtype=np.int32),
+             empty_terms, empty_terms, np.zeros((clocks, 0), dtype=np.uint8),
+             np.zeros(nwords, dtype=np.uint64), np.zeros((0, 0), dtype=np.uint8))
+    kernel = np.unpackbits(val[netlist.ff_in].view(np.uint8), axis=1, bitorder='little')
+
+    mismatches = 0
+    for bit, (line, value) in enumerate(faults):
+        reference.s_assign[:, 0] = logic.ZERO
+        for clock in range(clocks):
+            reference.s_assign[pi_s, 0] = np.where(pi_rows[clock] != 0, logic.ONE, logic.ZERO)
+            reference.s_to_c()
+            reference.c_prop(fault_line=line, fault_model=value)
+            reference.c_to_s()
+            reference.s_assign[flop_s, 0] = reference.s_result[flop_s, 0]
+        expected = (reference.s_result[flop_s, 0] == logic.ONE).astype(np.uint8)
+        mismatches += int(np.count_nonzero(expected != kernel[:, bit]))
+    return mismatches
+
+
 def windows(clocks, first_length):
     start, length = 0, first_length
     while start < clocks:
@@ -466,6 +545,7 @@ def fault_simulation(runner, classes, group_words, first_window, log):
     pending = list(range(len(classes)))
     states = np.zeros((len(classes), (flop_count + 7) // 8), dtype=np.uint8)
     detected_at = {}
+    profile = []
     group = group_words * 64
     for first, last in windows(clocks, first_window):
         if not pending:
@@ -499,10 +579,12 @@ def fault_simulation(runner, classes, group_words, first_window, log):
                 else:
                     survivors.append(m)
                     states[m] = np.packbits(flags[:, bit], bitorder='little')
+        seconds = time.time() - started
         log(f'clocks {first}-{last}: {len(pending) - len(survivors)} detected, '
-            f'{len(survivors)} left, {time.time() - started:.1f} s')
+            f'{len(survivors)} left, {seconds:.1f} s')
+        profile.append((first, last, len(pending), seconds))
         pending = survivors
-    return detected_at, pending
+    return detected_at, pending, profile
 
 
 def wilson(hits, total, z=1.96):
@@ -518,12 +600,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument('netlist')
     parser.add_argument('--words', type=int, default=65536)
-    parser.add_argument('--seed', type=lambda s: int(s, 0), default=0)
+    parser.add_argument('--seed', type=lambda s: int(s, 0), default=1)
     parser.add_argument('--sample', type=int, default=0, help='simulate a random sample of faults')
     parser.add_argument('--sample-seed', type=int, default=1)
     parser.add_argument('--group-words', type=int, default=32)
     parser.add_argument('--first-window', type=int, default=512)
     parser.add_argument('--target', type=float, default=90.0)
+    parser.add_argument('--check-faults', type=int, default=8)
+    parser.add_argument('--check-clocks', type=int, default=120)
     args = parser.parse_args()
     numba.set_num_threads(1)
 
@@ -551,15 +635,32 @@ def main():
     total_faults = sum(len(c) for c in classes)
     log(f'faults: {total_faults} stuck-at on {site_count} lines, {len(classes)} after collapsing')
 
+    # Kernel against kyupy's own simulator on the first clocks of the session
+    draw = random.Random(args.sample_seed)
+    probe = [classes[i][0] for i in draw.sample(range(len(classes)), min(args.check_faults, len(classes)))]
+    started = time.time()
+    mismatches = cross_check(netlist, stimulus.pi_locs, stimulus.rows(args.check_clocks), probe)
+    log(f'kernel check: {len(probe)} faults over {args.check_clocks} clocks against LogicSim2V, '
+        f'{mismatches} flop mismatches, {time.time() - started:.0f} s')
+    if mismatches:
+        log('FAIL: the fault simulation kernel disagrees with kyupy')
+        return 1
+
     chosen = list(range(len(classes)))
     if args.sample and args.sample < len(classes):
         chosen = sorted(random.Random(args.sample_seed).sample(chosen, args.sample))
         log(f'sample: {len(chosen)} collapsed faults drawn uniformly (seed {args.sample_seed})')
     simulated = [classes[i] for i in chosen]
     started = time.time()
-    detected_at, undetected = fault_simulation(runner, simulated, args.group_words,
-                                               args.first_window, log)
-    log(f'fault simulation: {time.time() - started:.0f} s')
+    detected_at, undetected, profile = fault_simulation(runner, simulated, args.group_words,
+                                                        args.first_window, log)
+    seconds = time.time() - started
+    log(f'fault simulation: {seconds:.0f} s')
+    if len(chosen) < len(classes):
+        # Each window costs in proportion to the faults that enter it.
+        scale = len(classes) / len(chosen)
+        log(f'full run estimate: {seconds * scale / 3600:.1f} h on one core for '
+            f'{len(classes)} collapsed faults, from this sample')
 
     for m in undetected:
         line, value = simulated[m][0]
