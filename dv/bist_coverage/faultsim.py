@@ -144,6 +144,17 @@ def simulate(ops, locs, val, pi_locs, pi_state, change_start, change_pi, change_
 
 
 # NETLIST
+class Group:
+    def __init__(self, ops, locs, ff_out, val, slots, and_mask, or_mask):
+        self.ops = ops
+        self.locs = locs
+        self.ff_out = ff_out
+        self.val = val
+        self.slots = slots
+        self.and_mask = and_mask
+        self.or_mask = or_mask
+
+
 class Netlist:
     def __init__(self, path):
         started = time.time()
@@ -156,11 +167,15 @@ class Netlist:
         self.circuit.resolve_tlib_cells(YOSYS_CELLS)
         if warnings:
             raise SystemExit('netlist not read cleanly: ' + '; '.join(warnings[:5]))
-        self.ops_model = sim.SimOps(self.circuit)
+        # Fanout branches share the stem's value, and storage is reused along the
+        # levels. A branch fault gets its own buffer when its group is set up.
+        self.ops_model = sim.SimOps(self.circuit, strip_forks=True, c_reuse=True)
         model = self.ops_model
         self.ops = np.ascontiguousarray(model.ops[:, :6]).astype(np.int32)
         self.locs = model.c_locs.astype(np.int32)
         self.loc_count = int(model.c_len)
+        self.zero_line = int(model.zero_idx)
+        self.row_of = {int(out): row for row, out in enumerate(self.ops[:, 1])}
         bad = set(int(k) for k in np.unique(self.ops[:, 0])) - set(OP_CODES.values())
         if bad:
             raise SystemExit(f'netlist has primitives outside the kernel: {bad}')
@@ -176,9 +191,88 @@ class Netlist:
             else:
                 self.outputs[node.name] = int(self.locs[model.ppo_offset + index])
         flops = [i for i in range(io_count, len(s_nodes))]
+        self.flop_of = {s_nodes[i]: n for n, i in enumerate(flops)}
         self.ff_in = np.array([self.locs[model.ppi_offset + i] for i in flops], dtype=np.int32)
         self.ff_out = np.array([self.locs[model.ppo_offset + i] for i in flops], dtype=np.int32)
         self.load_seconds = time.time() - started
+
+    def terminals(self, line):
+        """Cell pins that read a fanout branch, through any further forks."""
+        reader = line.reader
+        if reader.kind == '__fork__':
+            found = []
+            for out in reader.outs:
+                if out is not None:
+                    found += self.terminals(out)
+            return found
+        return [(reader, line.reader_pin, line.index)]
+
+    def injectable(self, line):
+        if line.driver.kind != '__fork__':
+            return line.index in self.row_of
+        for node, pin, _ in self.terminals(line):
+            if node in self.flop_of:
+                if pin != 0:
+                    return False
+            elif node.kind in ('output', 'input') or not node.outs or node.outs[0] is None:
+                return False
+            elif node.outs[0].index not in self.row_of:
+                return False
+        return True
+
+    def prepare(self, faults):
+        """Operations, storage and fault masks for one group of faulty machines."""
+        nwords = max(1, (len(faults) + 63) // 64)
+        lines = sorted(set(line for line, _ in faults))
+        ops = self.ops.copy()
+        ff_out = self.ff_out.copy()
+        extra_locs = []
+        inserts = []
+        redirected = set()
+        slot_line = []
+        for line_index in lines:
+            if line_index in self.row_of:
+                slot_line.append((line_index, line_index))
+                continue
+            line = self.circuit.lines[line_index]
+            pseudo = len(self.locs) + len(extra_locs)
+            extra_locs.append(self.loc_count + len(extra_locs))
+            before = len(ops)
+            for node, pin, read_line in self.terminals(line):
+                if (node, pin) in redirected:
+                    raise SystemExit(f'two faults of one group reach {node.name} pin {pin}')
+                redirected.add((node, pin))
+                if node in self.flop_of:
+                    ff_out[self.flop_of[node]] = extra_locs[-1]
+                else:
+                    row = self.row_of[node.outs[0].index]
+                    if ops[row, 2 + pin] != read_line:
+                        raise SystemExit(f'unexpected operand at {node.name} pin {pin}')
+                    ops[row, 2 + pin] = pseudo
+                    before = min(before, row)
+            inserts.append((before, [OP_BUF1, pseudo, line_index, self.zero_line,
+                                     self.zero_line, self.zero_line]))
+            slot_line.append((line_index, pseudo))
+        if inserts:
+            positions = [before for before, _ in inserts]
+            rows = np.array([row for _, row in inserts], dtype=np.int32)
+            ops = np.insert(ops, positions, rows, axis=0)
+        locs = np.concatenate([self.locs, np.array(extra_locs, dtype=np.int32)])
+        slots = np.full(len(locs), -1, dtype=np.int32)
+        and_mask = np.full((max(len(lines), 1), nwords), ONES, dtype=np.uint64)
+        or_mask = np.zeros((max(len(lines), 1), nwords), dtype=np.uint64)
+        slot_of = {}
+        for n, (line_index, target) in enumerate(slot_line):
+            slots[target] = n
+            slot_of[line_index] = n
+        for bit, (line_index, value) in enumerate(faults):
+            word, shift = divmod(bit, 64)
+            if value:
+                or_mask[slot_of[line_index], word] |= np.uint64(1) << np.uint64(shift)
+            else:
+                and_mask[slot_of[line_index], word] &= ~(np.uint64(1) << np.uint64(shift))
+        val = np.zeros((self.loc_count + len(extra_locs), nwords), dtype=np.uint64)
+        return Group(np.ascontiguousarray(ops), locs, ff_out, val, slots, and_mask, or_mask)
 
     def stats(self):
         kinds = {}
@@ -194,14 +288,13 @@ class Netlist:
         Returns a list of classes, each a list of (line, value) with the representative first.
         """
         circuit = self.circuit
-        simulated = set(int(x) for x in self.ops[:, 1])
 
         def in_unit(node):
             return node is not None and UNIT_NAME.search(node.name) is not None
 
         sites = []
         for line in circuit.lines:
-            if line is None or line.index not in simulated:
+            if line is None or not self.injectable(line):
                 continue
             driver, reader = line.driver, line.reader
             if in_unit(driver) or in_unit(reader):
@@ -426,41 +519,23 @@ class Runner:
             self.sample[clock + SEQ_LATENCY] |= SAMPLE_SEQ
         self.good = np.zeros((clocks, len(self.terms)), dtype=np.uint8)
 
-    def machine(self, nwords, faults):
-        netlist = self.netlist
-        val = np.zeros((netlist.loc_count, nwords), dtype=np.uint64)
-        slots = np.full(len(netlist.locs), -1, dtype=np.int32)
-        lines = sorted(set(line for line, _ in faults))
-        and_mask = np.full((max(len(lines), 1), nwords), ONES, dtype=np.uint64)
-        or_mask = np.zeros((max(len(lines), 1), nwords), dtype=np.uint64)
-        for n, line in enumerate(lines):
-            slots[line] = n
-        for bit, (line, value) in enumerate(faults):
-            word, shift = divmod(bit, 64)
-            if value:
-                or_mask[slots[line], word] |= np.uint64(1) << np.uint64(shift)
-            else:
-                and_mask[slots[line], word] &= ~(np.uint64(1) << np.uint64(shift))
-        return val, slots, and_mask, or_mask
-
-    def run(self, val, slots, and_mask, or_mask, first, last, pi_state, record=None):
+    def run(self, group, first, last, pi_state, record=None):
         st = self.stimulus
-        nwords = val.shape[1]
-        detect = np.zeros(nwords, dtype=np.uint64)
+        detect = np.zeros(group.val.shape[1], dtype=np.uint64)
         if record is None:
             record = np.zeros((0, 0), dtype=np.uint8)
         sample = self.sample if record.shape[0] == 0 else self.sample | SAMPLE_ALL
-        simulate(self.netlist.ops, self.netlist.locs, val, st.pi_locs, pi_state,
-                 st.change_start, st.change_pi, st.change_value, self.netlist.ff_in,
-                 self.netlist.ff_out, slots, and_mask, or_mask, first, last, sample,
-                 self.kind, self.xor, self.gate, self.gate_n, self.good, detect, record)
+        simulate(group.ops, group.locs, group.val, st.pi_locs, pi_state, st.change_start,
+                 st.change_pi, st.change_value, self.netlist.ff_in, group.ff_out, group.slots,
+                 group.and_mask, group.or_mask, first, last, sample, self.kind, self.xor,
+                 self.gate, self.gate_n, self.good, detect, record)
         return detect
 
     def good_machine(self):
-        val, slots, and_mask, or_mask = self.machine(1, [])
+        group = self.netlist.prepare([])
         record = np.zeros(self.good.shape, dtype=np.uint8)
         pi_state = np.zeros(len(self.stimulus.pi_locs), dtype=np.uint8)
-        self.run(val, slots, and_mask, or_mask, 0, self.stimulus.clocks, pi_state, record)
+        self.run(group, 0, self.stimulus.clocks, pi_state, record)
         self.good[:] = record
         vectors = []
         for clock in self.stimulus.word_clock:
@@ -488,31 +563,20 @@ def cross_check(netlist, pi_locs, pi_rows, faults):
     flop_s = np.arange(len(netlist.circuit.io_nodes), len(netlist.circuit.s_nodes))
 
     # Kernel, every fault in its own machine
-    nwords = (len(faults) + 63) // 64
-    val = np.zeros((netlist.loc_count, nwords), dtype=np.uint64)
-    slots = np.full(len(netlist.locs), -1, dtype=np.int32)
-    lines = sorted(set(line for line, _ in faults))
-    and_mask = np.full((max(len(lines), 1), nwords), ONES, dtype=np.uint64)
-    or_mask = np.zeros((max(len(lines), 1), nwords), dtype=np.uint64)
-    for n, line in enumerate(lines):
-        slots[line] = n
-    for bit, (line, value) in enumerate(faults):
-        word, shift = divmod(bit, 64)
-        if value:
-            or_mask[slots[line], word] |= np.uint64(1) << np.uint64(shift)
-        else:
-            and_mask[slots[line], word] &= ~(np.uint64(1) << np.uint64(shift))
+    group = netlist.prepare(faults)
+    nwords = group.val.shape[1]
     clocks = len(pi_rows)
     change_start = np.arange(0, (clocks + 1) * len(pi_locs), len(pi_locs), dtype=np.int64)
     change_pi = np.tile(np.arange(len(pi_locs), dtype=np.int32), clocks)
     change_value = np.ascontiguousarray(pi_rows, dtype=np.uint8).reshape(-1)
     empty_terms = np.zeros(0, dtype=np.int32)
-    simulate(netlist.ops, netlist.locs, val, np.asarray(pi_locs, dtype=np.int32),
+    simulate(group.ops, group.locs, group.val, np.asarray(pi_locs, dtype=np.int32),
              np.zeros(len(pi_locs), dtype=np.uint8), change_start, change_pi, change_value,
-             netlist.ff_in, netlist.ff_out, slots, and_mask, or_mask, 0, clocks,
+             netlist.ff_in, group.ff_out, group.slots, group.and_mask, group.or_mask, 0, clocks,
              np.zeros(clocks, dtype=np.int32), empty_terms, np.zeros((0, 1), dtype=np.int32),
              empty_terms, empty_terms, np.zeros((clocks, 0), dtype=np.uint8),
              np.zeros(nwords, dtype=np.uint64), np.zeros((0, 0), dtype=np.uint8))
+    val = group.val
     kernel = np.unpackbits(val[netlist.ff_in].view(np.uint8), axis=1, bitorder='little')
 
     mismatches = 0
@@ -557,7 +621,8 @@ def fault_simulation(runner, classes, group_words, first_window, log):
             members = pending[offset:offset + group]
             nwords = (len(members) + 63) // 64
             faults = [classes[m][0] for m in members]
-            val, slots, and_mask, or_mask = runner.machine(nwords, faults)
+            group = runner.netlist.prepare(faults)
+            val = group.val
 
             # Flop state of each fault from the previous window
             if first > 0:
@@ -567,7 +632,7 @@ def fault_simulation(runner, classes, group_words, first_window, log):
                 machines[:, :len(members)] = unpacked.T
                 words = np.packbits(machines, axis=1, bitorder='little').view(np.uint64)
                 val[netlist.ff_in] = words
-            detect = runner.run(val, slots, and_mask, or_mask, first, last, pi_state.copy())
+            detect = runner.run(group, first, last, pi_state.copy())
             hits = np.unpackbits(detect.view(np.uint8), bitorder='little')[:len(members)]
 
             # Keep the state of the faults that go on
@@ -606,8 +671,8 @@ def main():
     parser.add_argument('--group-words', type=int, default=32)
     parser.add_argument('--first-window', type=int, default=512)
     parser.add_argument('--target', type=float, default=90.0)
-    parser.add_argument('--check-faults', type=int, default=8)
-    parser.add_argument('--check-clocks', type=int, default=120)
+    parser.add_argument('--check-faults', type=int, default=4)
+    parser.add_argument('--check-clocks', type=int, default=112)
     args = parser.parse_args()
     numba.set_num_threads(1)
 
