@@ -26,6 +26,8 @@ $_OR_     input(A,B)   output(Y) Y=OR2(A,B) ;
 $_NOR_    input(A,B)   output(Y) Y=NOR2(A,B) ;
 $_XOR_    input(A,B)   output(Y) Y=XOR2(A,B) ;
 $_XNOR_   input(A,B)   output(Y) Y=XNOR2(A,B) ;
+$_ANDNOT_ input(A,B)  output(Y) BN=INV1(B) Y=AND2(A,BN) ;
+$_ORNOT_  input(A,B)   output(Y) BN=INV1(B) Y=OR2(A,BN) ;
 $_MUX_    input(A,B,S) output(Y) Y=MUX21(A,B,S) ;
 $_DFF_P_  input(C,D)   output(Q) Q=DFF(D,C) ;
 $_DFF_PN0_ input(C,R,D) output(Q) DR=AND2(D,R) Q=DFF(DR,C) ;
@@ -52,8 +54,8 @@ SAMPLE_ALL = 4
 
 # SIMULATION KERNEL
 @numba.njit(cache=True)
-def simulate(ops, locs, val, pi_locs, pi_state, change_start, change_pi, change_value,
-             ff_in, ff_out, fault_slot, and_mask, or_mask, first, last, sample, term_kind,
+def simulate(table, val, pi_locs, pi_state, change_start, change_pi, change_value,
+             ff_in, ff_out, and_mask, or_mask, first, last, sample, term_kind,
              term_xor, term_gate, term_gate_n, term_good, detect, record):
     nwords = val.shape[1]
     n_terms = term_kind.shape[0]
@@ -74,12 +76,12 @@ def simulate(ops, locs, val, pi_locs, pi_state, change_start, change_pi, change_
                 val[pi_locs[p], w] = ones if change_value[k] else zero
 
         # Combinational logic in level order
-        for i in range(ops.shape[0]):
-            op = ops[i, 0]
-            o = locs[ops[i, 1]]
-            a = locs[ops[i, 2]]
-            b = locs[ops[i, 3]]
-            s = locs[ops[i, 4]]
+        for i in range(table.shape[0]):
+            op = table[i, 0]
+            o = table[i, 1]
+            a = table[i, 2]
+            b = table[i, 3]
+            s = table[i, 4]
             if op == BUF1:
                 for w in range(nwords):
                     val[o, w] = val[a, w]
@@ -109,7 +111,7 @@ def simulate(ops, locs, val, pi_locs, pi_state, change_start, change_pi, change_
                     val[o, w] = (val[a, w] & ~val[s, w]) | (val[b, w] & val[s, w])
             else:
                 raise ValueError('unknown primitive')
-            f = fault_slot[ops[i, 1]]
+            f = table[i, 5]
             if f >= 0:
                 for w in range(nwords):
                     val[o, w] = (val[o, w] & and_mask[f, w]) | or_mask[f, w]
@@ -146,6 +148,10 @@ def simulate(ops, locs, val, pi_locs, pi_state, change_start, change_pi, change_
 # NETLIST
 class Group:
     def __init__(self, ops, locs, ff_out, val, slots, and_mask, or_mask):
+        # Storage locations and fault slot resolved per operation
+        self.table = np.ascontiguousarray(np.stack(
+            [ops[:, 0], locs[ops[:, 1]], locs[ops[:, 2]], locs[ops[:, 3]], locs[ops[:, 4]],
+             slots[ops[:, 1]]], axis=1).astype(np.int32))
         self.ops = ops
         self.locs = locs
         self.ff_out = ff_out
@@ -347,9 +353,18 @@ class Netlist:
                 for line in ins:
                     union((out, out_value), (line.index, in_value))
 
+        # A tie net stuck at its own value is no fault at all.
+        def constant(line):
+            while line.driver.kind == '__fork__':
+                line = line.driver.ins[0]
+            kind = line.driver.kind
+            return {'__const0__': 0, '__const1__': 1}.get(kind)
+
         classes = {}
         for line in sites:
             for v in (0, 1):
+                if constant(line) == v:
+                    continue
                 classes.setdefault(find((line.index, v)), []).append((line.index, v))
         result = []
         for members in classes.values():
@@ -525,8 +540,8 @@ class Runner:
         if record is None:
             record = np.zeros((0, 0), dtype=np.uint8)
         sample = self.sample if record.shape[0] == 0 else self.sample | SAMPLE_ALL
-        simulate(group.ops, group.locs, group.val, st.pi_locs, pi_state, st.change_start,
-                 st.change_pi, st.change_value, self.netlist.ff_in, group.ff_out, group.slots,
+        simulate(group.table, group.val, st.pi_locs, pi_state, st.change_start,
+                 st.change_pi, st.change_value, self.netlist.ff_in, group.ff_out,
                  group.and_mask, group.or_mask, first, last, sample, self.kind, self.xor,
                  self.gate, self.gate_n, self.good, detect, record)
         return detect
@@ -570,9 +585,9 @@ def cross_check(netlist, pi_locs, pi_rows, faults):
     change_pi = np.tile(np.arange(len(pi_locs), dtype=np.int32), clocks)
     change_value = np.ascontiguousarray(pi_rows, dtype=np.uint8).reshape(-1)
     empty_terms = np.zeros(0, dtype=np.int32)
-    simulate(group.ops, group.locs, group.val, np.asarray(pi_locs, dtype=np.int32),
+    simulate(group.table, group.val, np.asarray(pi_locs, dtype=np.int32),
              np.zeros(len(pi_locs), dtype=np.uint8), change_start, change_pi, change_value,
-             netlist.ff_in, group.ff_out, group.slots, group.and_mask, group.or_mask, 0, clocks,
+             netlist.ff_in, group.ff_out, group.and_mask, group.or_mask, 0, clocks,
              np.zeros(clocks, dtype=np.int32), empty_terms, np.zeros((0, 1), dtype=np.int32),
              empty_terms, empty_terms, np.zeros((clocks, 0), dtype=np.uint8),
              np.zeros(nwords, dtype=np.uint64), np.zeros((0, 0), dtype=np.uint8))
@@ -610,15 +625,15 @@ def fault_simulation(runner, classes, group_words, first_window, log):
     states = np.zeros((len(classes), (flop_count + 7) // 8), dtype=np.uint8)
     detected_at = {}
     profile = []
-    group = group_words * 64
+    group_size = group_words * 64
     for first, last in windows(clocks, first_window):
         if not pending:
             break
         started = time.time()
         pi_state = runner.stimulus.pi_state_at(first)
         survivors = []
-        for offset in range(0, len(pending), group):
-            members = pending[offset:offset + group]
+        for offset in range(0, len(pending), group_size):
+            members = pending[offset:offset + group_size]
             nwords = (len(members) + 63) // 64
             faults = [classes[m][0] for m in members]
             group = runner.netlist.prepare(faults)

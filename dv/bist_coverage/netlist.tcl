@@ -47,17 +47,22 @@ yosys dfflegalize -cell {$_DFF_P_} x -cell {$_DFF_PN0_} x -cell {$_DFF_PN1_} x
 yosys setundef -zero
 
 # The gates stay as Yosys maps them. ABC's resynthesis of the sequencer alone ran for
-# more than a quarter of an hour without finishing. No opt pass follows, because
-# opt_dff would fold the enables back into the flip-flops.
+# more than a quarter of an hour without finishing. Constants are folded without opt_dff,
+# which would fold the enables back into the flip-flops.
 yosys techmap
+yosys opt_expr -full
+yosys opt_merge
 yosys opt_clean -purge
 yosys setattr -mod -unset keep_hierarchy
 yosys flatten
-yosys opt_clean -purge
 yosys setundef -zero
+yosys opt_expr -full
+yosys opt_merge
+yosys opt_clean -purge
 yosys splitnets -ports
 yosys opt_clean -purge
-set gates {$_AND_ $_NAND_ $_OR_ $_NOR_ $_XOR_ $_XNOR_ $_MUX_ $_NOT_ $_BUF_ $_DFF_P_ $_DFF_PN0_ $_DFF_PN1_}
+set gates {$_AND_ $_NAND_ $_OR_ $_NOR_ $_XOR_ $_XNOR_ $_ANDNOT_ $_ORNOT_ $_MUX_ $_NOT_ $_BUF_
+  $_DFF_P_ $_DFF_PN0_ $_DFF_PN1_}
 set others {t:*}
 foreach gate $gates { lappend others t:$gate %d }
 yosys select -assert-none {*}$others
