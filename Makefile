@@ -144,7 +144,15 @@ $(BIST_COV)/netlist.v: $(SYN_RTL) dv/bist_coverage/netlist.tcl dv/bist_coverage/
 	TMPDIR=/tmp LVT_WORK=$(@D) yosys -q -l $(@D)/yosys.log -c dv/bist_coverage/netlist.tcl \
 	  > $(@D)/yosys.out 2>&1 || { tail -n 20 $(@D)/yosys.log; exit 1; }
 
-bist-coverage: $(BIST_COV)/venv/ready $(BIST_COV)/netlist.v
+# RTL session of the reset length and seed, with the tree and sequencer inputs per word
+$(BIST_COV)/stream_rtl.txt: $(SYN_RTL) dv/bist_coverage/tb_stream.sv
+	@mkdir -p $(@D)
+	verilator --binary --timing -O1 -Wno-fatal $(VERILATOR_WAIVERS) -j 2 --top-module tb_stream \
+	  -f rtl/large.f dv/bist_coverage/tb_stream.sv -Mdir $(@D)/tb > $(@D)/tb-build.log 2>&1 \
+	  || { tail -n 20 $(@D)/tb-build.log; exit 1; }
+	$(@D)/tb/Vtb_stream +out=$@.part > $(@D)/tb-run.log 2>&1 && mv $@.part $@
+
+bist-coverage: $(BIST_COV)/venv/ready $(BIST_COV)/netlist.v $(BIST_COV)/stream_rtl.txt
 	set -o pipefail; NUMBA_NUM_THREADS=1 NUMBA_CACHE_DIR=$(BIST_COV)/numba \
 	  $(BIST_COV)/venv/bin/python dv/bist_coverage/faultsim.py $(BIST_COV)/netlist.v \
-	  $(BIST_COV_ARGS) 2>&1 | tee $(BIST_COV)/coverage.log
+	  --stream $(BIST_COV)/stream_rtl.txt $(BIST_COV_ARGS) 2>&1 | tee $(BIST_COV)/coverage.log

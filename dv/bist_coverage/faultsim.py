@@ -686,6 +686,7 @@ def main():
     parser.add_argument('--group-words', type=int, default=32)
     parser.add_argument('--first-window', type=int, default=512)
     parser.add_argument('--target', type=float, default=90.0)
+    parser.add_argument('--stream', help='tree and sequencer inputs dumped by tb_stream')
     parser.add_argument('--check-faults', type=int, default=4)
     parser.add_argument('--check-clocks', type=int, default=112)
     args = parser.parse_args()
@@ -702,14 +703,34 @@ def main():
     stimulus = Stimulus(netlist, args.words, args.seed)
     log(f'session: {args.words} words, seed {args.seed:#010x}, {stimulus.clocks} clocks')
 
+    rtl_signature = None
+    if args.stream:
+        rtl_signature = compare_stream(args.stream, stimulus.session, log)
+        if rtl_signature is False:
+            return 1
+
     runner = Runner(netlist, stimulus)
     started = time.time()
     vectors = runner.good_machine()
     good_seconds = time.time() - started
     state, signature = misr_signature(vectors)
     check_latency(runner, log)
+    states = {}
+    for v in vectors:
+        key = (v & 3, (v >> 2) & 7)
+        states[key] = states.get(key, 0) + 1
+    log(f'good machine activity: {sum(1 for v in vectors if v >> 28)} words with a fire, '
+        f'{sum(1 for v in vectors if v >> 5 & 1)} triggers, '
+        f'{sum(1 for v in vectors if v >> 22 & 1)} re-arms, '
+        f'{sum(1 for v in vectors if v >> 27 & 1)} step overruns, '
+        f'{len(states)} arm and sequencer states seen')
     log(f'good machine: {good_seconds:.1f} s, record MISR {state:#018x}, '
         f'BIST_SIG_REC {signature:#010x}')
+    if rtl_signature is not None:
+        if rtl_signature != signature:
+            log(f'FAIL: the RTL session signs {rtl_signature:#010x}, the netlist {signature:#010x}')
+            return 1
+        log('good machine: signature equals the RTL session')
 
     classes, site_count = netlist.faults()
     total_faults = sum(len(c) for c in classes)
@@ -762,6 +783,30 @@ def main():
         return 1
     log('PASS')
     return 0
+
+
+def compare_stream(path, session, log):
+    """Compares the testbench dump of an RTL session with the stimulus, word by word."""
+    with open(path) as dump:
+        rtl = [line.rstrip('\n') for line in dump]
+    if not rtl or not rtl[-1].startswith('S '):
+        log('FAIL: RTL stream has no signature, the session did not end')
+        return False
+    signature = int(rtl.pop()[2:], 16)
+    expected = list(patterns.stream_lines(session))
+    words = sum(1 for line in expected if line.startswith('W'))
+    for index, (seen, wanted) in enumerate(zip(rtl, expected)):
+        if seen != wanted:
+            log(f'FAIL: RTL stream differs at line {index + 1}:\n  rtl    {seen[:160]}\n'
+                f'  python {wanted[:160]}')
+            return False
+    if len(rtl) != len(expected):
+        log(f'FAIL: RTL stream has {len(rtl)} lines, the stimulus {len(expected)}')
+        return False
+    log(f'RTL stream: {words} words and {len(expected) - words} configurations equal the stimulus')
+    if session.words != 65536 or session.seed != 1:
+        return None
+    return signature
 
 
 def check_latency(runner, log):
