@@ -372,6 +372,20 @@ class Netlist:
         result.sort()
         return result, len(sites)
 
+    def block(self, line_index):
+        """Unit and instance path of the cell at a fault, indices dropped."""
+        line = self.circuit.lines[line_index]
+        node = line.reader if line.driver.kind == '__fork__' else line.driver
+        if node.kind == '__fork__' or not UNIT_NAME.search(node.name):
+            node = line.driver if node is line.reader else line.reader
+        path = []
+        for part in node.name.split('.'):
+            part = part.rsplit('\\', 1)[-1]
+            match = re.fullmatch(r'((?:u|g)_\w+?)(\[\d+\])?', part)
+            if match:
+                path.append(match.group(1))
+        return '.'.join(path) if path else '?'
+
     def describe(self, line_index, value):
         line = self.circuit.lines[line_index]
         driver, reader = line.driver, line.reader
@@ -766,6 +780,13 @@ def main():
     for m in undetected:
         line, value = simulated[m][0]
         log(f'undetected: {netlist.describe(line, value)} (class of {len(simulated[m])})')
+    blocks = {}
+    for m, members in enumerate(simulated):
+        entry = blocks.setdefault(netlist.block(members[0][0]), [0, 0])
+        entry[0] += 1 if m in detected_at else 0
+        entry[1] += 1
+    for name, (found, count) in sorted(blocks.items()):
+        log(f'block {name}: {found}/{count} detected ({100.0 * found / count:.1f}%)')
     hits = len(detected_at)
     total = len(simulated)
     coverage = 100.0 * hits / total
