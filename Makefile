@@ -153,6 +153,6 @@ $(BIST_COV)/stream_rtl.txt: $(SYN_RTL) dv/bist_coverage/tb_stream.sv
 	$(@D)/tb/Vtb_stream +out=$@.part > $(@D)/tb-run.log 2>&1 && mv $@.part $@
 
 bist-coverage: $(BIST_COV)/venv/ready $(BIST_COV)/netlist.v $(BIST_COV)/stream_rtl.txt
-	set -o pipefail; NUMBA_NUM_THREADS=1 NUMBA_CACHE_DIR=$(BIST_COV)/numba \
+	set -o pipefail; NUMBA_NUM_THREADS=1 NUMBA_CACHE_DIR=$(BIST_COV)/numba PYTHONPYCACHEPREFIX=$(BIST_COV)/pycache \
 	  $(BIST_COV)/venv/bin/python dv/bist_coverage/faultsim.py $(BIST_COV)/netlist.v \
 	  --stream $(BIST_COV)/stream_rtl.txt $(BIST_COV_ARGS) 2>&1 | tee $(BIST_COV)/coverage.log
