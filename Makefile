@@ -134,10 +134,10 @@ include dv/mutants/mutants.mk
 include syn/syn.mk
 
 # SELF-TEST FAULT COVERAGE
-# kyupy 0.0.6 needs Python 3.12 or newer, which is the system Python here, not the
-# one first on PATH. The run takes hours and stays out of ci.
+# kyupy 0.0.6 needs Python 3.12 or newer, which need not be the python3 first on
+# PATH. The run takes hours and stays out of ci.
 BIST_COV := build/bist_coverage
-BIST_PYTHON ?= /usr/bin/python3
+BIST_PYTHON ?= $(firstword $(foreach version,3.14 3.13 3.12,$(shell python$(version) --version >/dev/null 2>&1 && echo python$(version))))
 BIST_COV_ARGS ?=
 
 .PHONY: bist-coverage
