@@ -91,6 +91,15 @@ class lvt_model;
     sequencer.disarm();
   endfunction
 
+  // SELF-TEST SESSION
+  // A session starts with a commit that drops every word in flight and ends
+  // DISARMED with the active set unchanged. Port words after it belong to
+  // the new epoch, and the slots restart on the first of them.
+  function void self_test_start();
+    epoch++;
+    sequencer.disarm();
+  endfunction
+
   // CTRL acts only on a write whose strobe covers byte 0. ARM together with
   // DISARM is a DISARM alone, so it neither checks nor copies the shadows.
   function lvt_ctrl_result_e write_ctrl(bit [31:0] data, bit [3:0] strobe,

@@ -35,6 +35,9 @@ class lvt_model_bitrec;
   // CAN hard sync
   int unsigned recessive_run;
 
+  // false starts of the last word, each holding a decision lane
+  longint false_starts[$];
+
   // I2C
   bit captured;
   bit capture_valid;
@@ -108,6 +111,7 @@ class lvt_model_bitrec;
 
     decisions.delete();
     markers.delete();
+    false_starts.delete();
     if (restarting) begin
       restarting = 0;
       restart_base = base;
@@ -246,6 +250,7 @@ class lvt_model_bitrec;
       // leaves the floor history alone, so the next start decision is only
       // held off by the last decision actually emitted.
       if (sample == next_decision && bit_index == 0 && now) begin
+        false_starts.push_back(sample);
         hunting = 1;
         hunt_after = sample;
         continue;

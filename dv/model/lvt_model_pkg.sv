@@ -79,5 +79,6 @@ package lvt_model_pkg;
   `include "lvt_model_condition.sv"
   `include "lvt_model_sequencer.sv"
   `include "lvt_model.sv"
+  `include "lvt_model_bist.sv"
 
 endpackage

@@ -16,6 +16,7 @@ class lvt_model_slot;
   // field events of the current word, in position order
   fe_lane_t lanes[$];
   fe_marker_t markers[$];
+  int unsigned lane_decision[$];  // decision of the word that made each lane
 
   bit fired[NumComparators];
 
@@ -76,13 +77,11 @@ class lvt_model_slot;
     bit line_previous[NumLines];
     int unsigned channel;
     bit invert;
-    int unsigned proto;
-    int unsigned pos;
 
     lanes.delete();
     markers.delete();
-    proto = cfg.proto[slot];
-    if (proto == PROTO_OFF) return;
+    lane_decision.delete();
+    if (cfg.proto[slot] == PROTO_OFF) return;
 
     for (int line = 0; line < NumLines; line++) begin
       channel = cfg.line_channel[slot][line];
@@ -90,6 +89,23 @@ class lvt_model_slot;
       line_previous[line] = previous[channel] ^ invert;
       for (int p = 0; p < spc; p++) level[line][p] = filtered[channel][p] ^ invert;
     end
+    decode_lines(base, level, line_previous);
+  endfunction
+
+  // Entry from the slot lines (after crossbar and inversion), as the
+  // self-test line generator drives them
+  function void decode_lines(input longint base, input bit level[NumLines][MaxSpc],
+                             input bit line_previous[NumLines]);
+    int unsigned proto;
+    int unsigned pos;
+    int unsigned lanes_before;
+    int unsigned lane;
+
+    lanes.delete();
+    markers.delete();
+    lane_decision.delete();
+    proto = cfg.proto[slot];
+    if (proto == PROTO_OFF) return;
 
     bitrec.run_word(base, level, line_previous, decisions, bit_markers);
     if (decisions.size() > decision_lanes) begin
@@ -111,6 +127,7 @@ class lvt_model_slot;
       end
       foreach (decisions[i]) begin
         if (decisions[i].sample != base + p) continue;
+        lanes_before = lanes.size();
         case (proto)
           PROTO_UART: uart.decode(decisions[i], pos, lanes, markers);
           PROTO_SPI: spi.decode(decisions[i], pos, lanes);
@@ -119,6 +136,11 @@ class lvt_model_slot;
           PROTO_CAN: can.decode(decisions[i], pos, lanes, markers);
           default: ;
         endcase
+        lane = i;
+        foreach (bitrec.false_starts[k]) begin
+          if (bitrec.false_starts[k] < decisions[i].sample) lane++;
+        end
+        for (int j = lanes_before; j < lanes.size(); j++) lane_decision.push_back(lane);
       end
     end
   endfunction
@@ -249,6 +271,15 @@ class lvt_model_slot;
           fired[c] = 1;
       end
     end
+  endfunction
+
+  // Entry from the field-event register, as the self-test field generator
+  // loads it. Lanes and markers are in position order.
+  function void load_field_events(const ref fe_lane_t word_lanes[$],
+                                  const ref fe_marker_t word_markers[$]);
+    lanes = word_lanes;
+    markers = word_markers;
+    lane_decision.delete();
   endfunction
 
   function bit level(int unsigned c);

@@ -1,0 +1,643 @@
+// PATTERN GENERATOR
+class lvt_model_lfsr;
+
+  localparam bit [31:0] Taps = 32'h8020_0003;
+  localparam bit [31:0] Golden = 32'h9E37_79B9;
+
+  bit [31:0] state;
+
+  static function bit [31:0] step(bit [31:0] value);
+    return (value >> 1) ^ (value[0] ? Taps : 32'h0);
+  endfunction
+
+  static function bit [31:0] advance(bit [31:0] value);
+    for (int k = 0; k < 32; k++) value = step(value);
+    return value;
+  endfunction
+
+  static function bit [31:0] constant(int unsigned index);
+    return 32'(Golden * (index + 1));
+  endfunction
+
+  static function bit [31:0] start_value(bit [31:0] seed, int unsigned index);
+    bit [31:0] value;
+    value = seed ^ constant(index);
+    return (value == 0) ? constant(index) : value;
+  endfunction
+
+  function new(bit [31:0] seed, int unsigned index);
+    state = start_value(seed, index);
+  endfunction
+
+  // one word R, then 32 steps
+  function bit [31:0] next();
+    bit [31:0] word;
+    word  = state;
+    state = advance(state);
+    return word;
+  endfunction
+
+endclass
+
+
+// COMPRESSOR
+class lvt_model_misr;
+
+  localparam int unsigned MaxWidth = 256;
+  localparam bit [31:0] SignaturePoly = 32'h04C1_1DB7;
+
+  int unsigned width;
+  bit [MaxWidth-1:0] state;
+
+  function new(int unsigned width);
+    this.width = width;
+    state = '0;
+  endfunction
+
+  function bit [MaxWidth-1:0] keep_mask();
+    return (MaxWidth'(1) << width) - 1;
+  endfunction
+
+  function void take(bit [MaxWidth-1:0] vector);
+    bit feedback;
+    feedback = state[width-1];
+    state = ((state << 1) ^ (feedback ? MaxWidth'('h1B) : '0) ^ vector) & keep_mask();
+  endfunction
+
+  // shift-out into the 32-bit signature register, most significant bit first
+  function bit [31:0] signature();
+    bit [31:0] value;
+    bit top;
+    value = '0;
+    for (int k = int'(width) - 1; k >= 0; k--) begin
+      top   = value[31];
+      value = {value[30:0], state[k]};
+      if (top) value ^= SignaturePoly;
+    end
+    return value;
+  endfunction
+
+endclass
+
+
+// SELF-TEST SESSIONS
+class lvt_model_bist;
+
+  localparam int unsigned PeriodWords = 4096;
+  localparam int unsigned MaxLength = 65536;
+  localparam int unsigned LaneBits = $bits(fe_lane_t);
+  localparam int unsigned MarkerBits = $bits(fe_marker_t);
+  localparam int unsigned RecordWidth = 64;
+
+  // generator indices
+  localparam int unsigned GenLine = 0;
+  localparam int unsigned GenField = 4;
+  localparam int unsigned GenQual = 8;
+  localparam int unsigned GenConfig = 9;
+
+  lvt_build_t build;
+  int unsigned lanes_per_word;
+  int unsigned lane_spacing;  // S
+
+  // Lanes are placed by the decision that made them. A testbench may set
+  // this to pack used lanes from lane 0 instead, to tell the two readings
+  // apart on a mismatch.
+  bit compact_lanes;
+
+  // results of the last sessions
+  bit [31:0] sig_fe[MaxSlots];
+  bit [31:0] sig_rec;
+  longint unsigned tree_words;  // valid words of the last TREE session
+  int unsigned tree_periods;
+  longint unsigned tree_triggers;
+  longint unsigned tree_rearms;
+  longint unsigned tree_overruns;
+  longint unsigned slot_lanes[MaxSlots];  // used lanes of the last SLOT session
+  longint unsigned slot_markers[MaxSlots];
+
+  // TREE session state
+  lvt_model_cfg test_cfg;
+  lvt_model_slot slots[MaxSlots];
+  lvt_model_condition conditions[MaxConditions];
+  lvt_model_sequencer sequencer;
+  lvt_model_fire_t fires;
+  bit open[MaxSlots];  // field generator instance
+  int unsigned open_entry[MaxSlots];
+  int unsigned open_occurrence[MaxSlots];
+  int unsigned open_count[MaxSlots];
+
+  function new(lvt_build_t build);
+    this.build = build;
+    lanes_per_word = build.decision_lanes;
+    lane_spacing = build.spc / build.decision_lanes;
+    compact_lanes = 0;
+    foreach (sig_fe[s]) sig_fe[s] = '0;
+    sig_rec = '0;
+  endfunction
+
+  function int unsigned fe_width();
+    return LaneBits * lanes_per_word + NumMarkers * MarkerBits;
+  endfunction
+
+  function int unsigned config_words();
+    return NumComparators * 3 * build.num_slots + build.num_conditions +
+        NumBranches * build.num_states + build.num_counters + build.num_timers + 1;
+  endfunction
+
+  // FIELD-EVENT VECTOR
+  static function fe_lane_t clean_lane(fe_lane_t lane);
+    fe_lane_t result;
+    result = lane;
+    if (!lane.valid) begin
+      result.field = FIELD_NONE;
+      result.occurrence = '0;
+      result.value = 0;
+      result.weight = '0;
+      result.width_m1 = '0;
+      result.first = 0;
+      result.last = 0;
+      result.msb_first = 0;
+    end
+    if (!lane.err_valid) result.err_field = FIELD_NONE;
+    if (!lane.valid && !lane.err_valid) result.pos = '0;
+    return result;
+  endfunction
+
+  static function fe_marker_t clean_marker(fe_marker_t marker);
+    return marker.valid ? marker : '0;
+  endfunction
+
+  // {marker[1], marker[0], lane[L-1], ..., lane[0]}
+  function bit [lvt_model_misr::MaxWidth-1:0] fe_vector(const ref fe_lane_t lanes[$],
+                                                       const ref int unsigned lane_index[$],
+                                                       const ref fe_marker_t markers[$]);
+    bit [lvt_model_misr::MaxWidth-1:0] vector;
+    fe_lane_t placed[MaxSpc];
+    fe_marker_t marker;
+    int unsigned index;
+
+    foreach (placed[i]) placed[i] = '0;
+    foreach (lanes[i]) begin
+      index = compact_lanes ? i : lane_index[i];
+      if (index >= lanes_per_word) begin
+        $error("lvt_model_bist: lane %0d of a word with %0d lanes", index, lanes_per_word);
+        continue;
+      end
+      if (placed[index].valid || placed[index].err_valid)
+        $error("lvt_model_bist: two lanes from one decision");
+      placed[index] = lanes[i];
+    end
+
+    vector = '0;
+    for (int i = 0; i < lanes_per_word; i++) begin
+      vector[LaneBits*i+:LaneBits] = clean_lane(placed[i]);
+    end
+    for (int m = 0; m < NumMarkers; m++) begin
+      marker = (m < markers.size()) ? clean_marker(markers[m]) : '0;
+      vector[LaneBits*lanes_per_word+MarkerBits*m+:MarkerBits] = marker;
+    end
+    return vector;
+  endfunction
+
+  // SLOT SESSION
+  // The slots decode the generator lines under the active configuration,
+  // each from its restart state at the first word of the session.
+  function void slot_session(lvt_model_cfg cfg, bit [31:0] seed, int unsigned length);
+    lvt_model_lfsr generators[MaxSlots];
+    lvt_model_misr misrs[MaxSlots];
+    lvt_model_slot slot;
+    bit level[NumLines][MaxSpc];
+    bit previous[NumLines];
+    bit [31:0] word;
+    int unsigned position;
+    int unsigned lane_index[$];
+
+    for (int s = 0; s < build.num_slots; s++) begin
+      generators[s] = new(seed, GenLine + s);
+      misrs[s] = new(fe_width());
+      slot_lanes[s] = 0;
+      slot_markers[s] = 0;
+      slot = new(s, build);
+      slot.configure(cfg);
+      slot.restart();
+      for (int line = 0; line < NumLines; line++) previous[line] = 1;
+
+      for (int unsigned w = 0; w < length; w++) begin
+        word = generators[s].next();
+        for (int line = 0; line < NumLines; line++) begin
+          position = word[4+4*line+:4] % build.spc;
+          for (int p = 0; p < build.spc; p++) begin
+            level[line][p] = (word[2*line] && word[2*line+1] && p >= position) ?
+                !previous[line] : previous[line];
+          end
+        end
+        slot.decode_lines(longint'(w) * build.spc, level, previous);
+        for (int line = 0; line < NumLines; line++) previous[line] = level[line][build.spc-1];
+        lane_index = slot.lane_decision;
+        misrs[s].take(fe_vector(slot.lanes, lane_index, slot.markers));
+        slot_lanes[s] += slot.lanes.size();
+        slot_markers[s] += (slot.markers.size() > NumMarkers) ? NumMarkers : slot.markers.size();
+      end
+      sig_fe[s] = misrs[s].signature();
+    end
+    for (int s = build.num_slots; s < MaxSlots; s++) sig_fe[s] = '0;
+  endfunction
+
+  // TEST CONFIGURATION
+  static function field_id_e test_field(int unsigned index);
+    field_id_e table_fields[16] = '{
+        UART_DATA,
+        SPI_WORD,
+        I2C_DATA,
+        LIN_PID,
+        CAN_DLC,
+        CAN_CRC,
+        UART_PARITY,
+        SPI_WORD,
+        I2C_START,
+        SPI_CS_ABORT,
+        UART_FRAME_ERR,
+        CAN_STUFF_ERR,
+        LIN_CHECKSUM_ERR,
+        BITRATE_ERR,
+        CAN_ID,
+        I2C_ADDR
+    };
+    return table_fields[index%16];
+  endfunction
+
+  static function bit [31:0] test_mask(bit [1:0] code);
+    case (code)
+      2'd0: return 32'hF;
+      2'd1: return 32'hFF;
+      2'd2: return 32'hFFFF;
+      default: return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  static function int unsigned no_three(bit [1:0] code);
+    return (code == 2'd3) ? 0 : code;
+  endfunction
+
+  // Decodes one test configuration from its generator words, in the order
+  // comparators, conditions, branches, counters, timers, holdoff.
+  function lvt_model_cfg decode_config(const ref bit [31:0] words[$]);
+    lvt_model_cfg cfg;
+    int unsigned next;
+    bit [31:0] x;
+    bit [31:0] x1;
+    bit [31:0] x2;
+    bit [31:0] mask;
+    int unsigned count;
+
+    cfg = new(build);
+    next = 0;
+
+    // instances of the build lack nothing below; the rest stay off
+    for (int s = 0; s < MaxSlots; s++) begin
+      cfg.proto[s] = PROTO_OFF;
+      for (int c = 0; c < NumComparators; c++) cfg.cmp_enable[s][c] = 0;
+    end
+    for (int k = 0; k < MaxConditions; k++) begin
+      cfg.cond_enable[k] = 0;
+      cfg.cond_slot_mask[k] = '0;
+      cfg.cond_qual_mask[k] = '0;
+      for (int s = 0; s < MaxSlots; s++) begin
+        cfg.cond_cmp_mask[k][s] = '0;
+        cfg.cond_slot_and[k][s] = 0;
+      end
+    end
+    for (int st = 0; st < MaxStates; st++) begin
+      for (int b = 0; b < NumBranches; b++) cfg.branch_enable[st][b] = 0;
+    end
+    for (int k = 0; k < MaxCounters; k++) cfg.counter_state[k] = MaxStates;
+    for (int k = 0; k < MaxTimers; k++) cfg.timer_state[k] = MaxStates;
+
+    // comparators
+    for (int s = 0; s < build.num_slots; s++) begin
+      for (int c = 0; c < NumComparators; c++) begin
+        x = words[next];
+        x1 = words[next+1];
+        x2 = words[next+2];
+        next += 3;
+        mask = test_mask(x[13:12]);
+        cfg.cmp_enable[s][c] = x[0] | x[1];
+        cfg.cmp_kind[s][c] = x[3:2];
+        cfg.cmp_field[s][c] = test_field(x[7:4]);
+        cfg.cmp_occ_any[s][c] = x[8];
+        cfg.cmp_occurrence[s][c] = x[10:9];
+        cfg.cmp_format[s][c] = x[11];
+        cfg.cmp_a[s][c] = x1 & mask;
+        cfg.cmp_b[s][c] = x2 & mask;
+      end
+    end
+
+    // conditions
+    for (int k = 0; k < build.num_conditions; k++) begin
+      x = words[next++];
+      cfg.cond_enable[k] = x[0] | x[1];
+      cfg.cond_top_and[k] = x[2];
+      cfg.cond_qual_mask[k] = x[9:8];
+      for (int s = 0; s < build.num_slots; s++) begin
+        cfg.cond_slot_mask[k][s] = x[4+s];
+        cfg.cond_slot_and[k][s] = x[10+s];
+        cfg.cond_cmp_mask[k][s] = x[16+4*s+:4];
+      end
+    end
+
+    // branches
+    for (int st = 0; st < build.num_states; st++) begin
+      for (int b = 0; b < NumBranches; b++) begin
+        x = words[next++];
+        cfg.branch_enable[st][b] = x[0] | x[1];
+        cfg.branch_kind[st][b] = no_three(x[3:2]);
+        case (cfg.branch_kind[st][b])
+          BR_COND: count = build.num_conditions;
+          BR_COUNTER: count = build.num_counters;
+          default: count = build.num_timers;
+        endcase
+        cfg.branch_index[st][b] = x[6:4] % count;
+        cfg.branch_window[st][b] = no_three(x[9:8]);
+        cfg.branch_window_timer[st][b] = x[10] % build.num_timers;
+        cfg.branch_action[st][b] = no_three(x[13:12]);
+        cfg.branch_target[st][b] = x[18:16] % build.num_states;
+      end
+    end
+
+    // counters, timers and holdoff
+    for (int k = 0; k < build.num_counters; k++) begin
+      x = words[next++];
+      cfg.counter_state[k] = x[2:0] % build.num_states;
+      cfg.counter_cond[k] = x[6:4] % build.num_conditions;
+      cfg.counter_limit[k] = longint'(x[11:8]) + 1;
+    end
+    for (int k = 0; k < build.num_timers; k++) begin
+      x = words[next++];
+      cfg.timer_state[k] = x[2:0] % build.num_states;
+      cfg.timer_length[k] = longint'(build.spc) + x[15:8];
+    end
+    x = words[next++];
+    cfg.holdoff_by_events = x[0];
+    cfg.holdoff_cond = x[6:4] % build.num_conditions;
+    cfg.holdoff_length = longint'(build.spc) + x[15:8];
+    cfg.holdoff_events = longint'(x[19:16]) + 1;
+    cfg.single_shot = 0;
+
+    if (next != config_words()) $error("lvt_model_bist: %0d configuration words used", next);
+    return cfg;
+  endfunction
+
+  // FIELD GENERATOR
+  // Instance table: field, width and bit order of entries 0 to 7
+  static function field_id_e entry_field(int unsigned entry);
+    field_id_e fields[8] = '{
+        UART_DATA,
+        SPI_WORD,
+        I2C_DATA,
+        LIN_PID,
+        CAN_DLC,
+        CAN_CRC,
+        UART_PARITY,
+        SPI_WORD
+    };
+    return fields[entry];
+  endfunction
+
+  static function int unsigned entry_width(int unsigned entry);
+    int unsigned widths[8] = '{8, 32, 8, 8, 4, 15, 1, 12};
+    return widths[entry];
+  endfunction
+
+  static function bit entry_msb_first(int unsigned entry);
+    bit orders[8] = '{0, 1, 1, 0, 1, 1, 0, 0};
+    return orders[entry];
+  endfunction
+
+  static function field_id_e error_field(int unsigned index);
+    field_id_e errors[4] = '{UART_FRAME_ERR, CAN_STUFF_ERR, LIN_CHECKSUM_ERR, BITRATE_ERR};
+    return errors[index];
+  endfunction
+
+  // One field-event word of slot s from generator word R
+  function void field_word(int unsigned s, bit [31:0] r, ref fe_lane_t lanes[$],
+                           ref fe_marker_t markers[$]);
+    int unsigned used;
+    int unsigned g0;
+    int unsigned pos;
+    int unsigned width;
+    int unsigned applied;
+    int unsigned marker_pos[NumMarkers];
+    fe_lane_t lane;
+    fe_marker_t marker;
+
+    lanes.delete();
+    markers.delete();
+    used = (r[1:0] < lanes_per_word) ? r[1:0] : lanes_per_word;
+    g0 = (r[23:22] < lanes_per_word - 1) ? r[23:22] : lanes_per_word - 1;
+
+    // markers
+    if (r[20] && r[21]) begin
+      marker = '0;
+      marker.valid = 1;
+      marker.frame_start = r[24];
+      marker.abort = !r[24];
+      marker.field = !r[25] ? FIELD_NONE : (r[24] ? I2C_START : SPI_CS_ABORT);
+      marker.pos = PosW'(g0 * lane_spacing);
+      markers.push_back(marker);
+      if (g0 < lanes_per_word - 1 && r[26]) begin
+        marker = '0;
+        marker.valid = 1;
+        marker.frame_start = r[27];
+        marker.abort = !r[27];
+        marker.field = FIELD_NONE;
+        marker.pos = PosW'((lanes_per_word - 1) * lane_spacing);
+        markers.push_back(marker);
+      end
+    end
+    foreach (markers[m]) marker_pos[m] = markers[m].pos;
+
+    // lanes in order, each marker closing the instance before the lanes at
+    // or after its position
+    applied = 0;
+    for (int i = 0; i < used; i++) begin
+      pos = i * lane_spacing + r[14+2*i+:2];
+      while (applied < markers.size() && marker_pos[applied] <= pos) begin
+        open[s] = 0;
+        applied++;
+      end
+      lane = '0;
+      if (!open[s]) begin
+        open[s] = 1;
+        open_entry[s] = r[30:28];
+        open_occurrence[s] = r[31];
+        open_count[s] = 0;
+        lane.first = 1;
+      end
+      width = entry_width(open_entry[s]);
+      lane.valid = 1;
+      lane.field = entry_field(open_entry[s]);
+      lane.occurrence = OccW'(open_occurrence[s]);
+      lane.value = r[2+i];
+      lane.weight = WeightW'(entry_msb_first(open_entry[s]) ? width - 1 - open_count[s] :
+                                                             open_count[s]);
+      lane.width_m1 = WeightW'(width - 1);
+      lane.msb_first = entry_msb_first(open_entry[s]);
+      open_count[s]++;
+      if (open_count[s] == width) begin
+        lane.last = 1;
+        open[s] = 0;
+      end
+      if (r[5+i] && r[8+i] && r[11+i]) begin
+        lane.err_valid = 1;
+        lane.err_field = error_field({r[2+i], r[31]});
+      end
+      lane.pos = PosW'(pos);
+      lanes.push_back(lane);
+    end
+    if (applied < markers.size()) open[s] = 0;
+  endfunction
+
+  // TREE SESSION
+  function void evaluate_conditions(bit slot_events[MaxSlots], bit qual_fired[NumQualifiers]);
+    bit fired[MaxSlots][NumComparators];
+    bit level[MaxSlots][NumComparators];
+
+    for (int s = 0; s < MaxSlots; s++) begin
+      for (int c = 0; c < NumComparators; c++) begin
+        fired[s][c] = (s < build.num_slots && slot_events[s]) ? slots[s].fired[c] : 0;
+        level[s][c] = (s < build.num_slots) ? slots[s].level(c) : 0;
+      end
+    end
+    for (int k = 0; k < build.num_conditions; k++) begin
+      conditions[k].evaluate(fired, level, qual_fired);
+      fires.fire[k]   = conditions[k].fire;
+      fires.source[k] = conditions[k].source;
+      fires.field[k]  = conditions[k].field;
+    end
+  endfunction
+
+  // The sequencer result of one word as the record MISR takes it
+  function bit [RecordWidth-1:0] tree_word(int unsigned word, bit [31:0] field_r[MaxSlots],
+                                           bit [31:0] qual_r);
+    lvt_exp_record_t records[$];
+    fe_lane_t lanes[$];
+    fe_marker_t markers[$];
+    bit slot_events[MaxSlots];
+    bit qual_fired[NumQualifiers];
+    int qual_pos[NumQualifiers];
+    bit [MaxSpc-1:0] fold;
+    bit fold_bit;
+    longint base;
+    longint unsigned rearms_before;
+    bit [RecordWidth-1:0] result;
+
+    base = longint'(word) * build.spc;
+    for (int s = 0; s < build.num_slots; s++) begin
+      field_word(s, field_r[s], lanes, markers);
+      slots[s].load_field_events(lanes, markers);
+      slot_events[s] = slots[s].has_events();
+    end
+    for (int q = 0; q < NumQualifiers; q++) begin
+      qual_pos[q] = (qual_r[2*q] && qual_r[2*q+1]) ? int'(qual_r[4+4*q+:4] % build.spc) : -1;
+    end
+
+    rearms_before = sequencer.rearms;
+    sequencer.begin_word(base);
+    fold = '0;
+    for (int p = 0; p < build.spc; p++) begin
+      fires.any = 0;
+      for (int q = 0; q < NumQualifiers; q++) begin
+        qual_fired[q] = (qual_pos[q] == p);
+        if (qual_fired[q]) fires.any = 1;
+      end
+      for (int s = 0; s < build.num_slots; s++) begin
+        if (!slot_events[s]) continue;
+        slots[s].step(p);
+        if (slots[s].any_fired()) fires.any = 1;
+      end
+      if (fires.any) evaluate_conditions(slot_events, qual_fired);
+      else foreach (fires.fire[k]) fires.fire[k] = 0;
+      fold_bit = 0;
+      for (int k = 0; k < build.num_conditions; k++) fold_bit ^= fires.fire[k];
+      fold[p] = fold_bit;
+      sequencer.run_sample(base + p, fires, records);
+    end
+
+    result = '0;
+    result[1:0] = sequencer.arm;
+    if (sequencer.arm == ARM_ARMED) result[4:2] = StateW'(sequencer.state);
+    if (records.size() > 1) $error("lvt_model_bist: %0d triggers in one word", records.size());
+    if (records.size() > 0) begin
+      result[5] = 1;
+      result[9:6] = PosW'(records[0].timestamp % build.spc);
+      result[12:10] = records[0].state;
+      result[15:13] = records[0].source;
+      result[21:16] = records[0].field;
+      tree_triggers++;
+    end
+    if (sequencer.rearms != rearms_before) begin
+      result[22] = 1;
+      result[26:23] = PosW'(sequencer.last_rearm % build.spc);
+      tree_rearms++;
+    end
+    if (sequencer.stopped) begin
+      result[27] = 1;
+      tree_overruns++;
+    end
+    result[43:28] = fold;
+    return result;
+  endfunction
+
+  function void tree_session(bit [31:0] seed, int unsigned length);
+    lvt_model_lfsr field_generators[MaxSlots];
+    lvt_model_lfsr qual_generator;
+    lvt_model_lfsr config_generator;
+    lvt_model_misr misr;
+    bit [31:0] words[$];
+    bit [31:0] field_r[MaxSlots];
+    int unsigned remaining;
+    int unsigned period_length;
+
+    for (int s = 0; s < build.num_slots; s++) begin
+      field_generators[s] = new(seed, GenField + s);
+      slots[s] = new(s, build);
+    end
+    qual_generator = new(seed, GenQual);
+    config_generator = new(seed, GenConfig);
+    foreach (conditions[k]) conditions[k] = new(k, build);
+    sequencer = new(build);
+    misr = new(RecordWidth);
+    tree_words = 0;
+    tree_periods = 0;
+    tree_triggers = 0;
+    tree_rearms = 0;
+    tree_overruns = 0;
+
+    remaining = length;
+    while (remaining > 0) begin
+      // commit of the period's test configuration
+      words.delete();
+      for (int n = 0; n < config_words(); n++) words.push_back(config_generator.next());
+      test_cfg = decode_config(words);
+      for (int s = 0; s < build.num_slots; s++) begin
+        slots[s].configure(test_cfg);
+        slots[s].restart();
+        open[s] = 0;
+      end
+      foreach (conditions[k]) conditions[k].configure(test_cfg);
+      sequencer.configure(test_cfg);
+      sequencer.arm_from(0);
+      tree_periods++;
+
+      period_length = (remaining < PeriodWords) ? remaining : PeriodWords;
+      for (int unsigned w = 0; w < period_length; w++) begin
+        for (int s = 0; s < build.num_slots; s++) field_r[s] = field_generators[s].next();
+        misr.take(lvt_model_misr::MaxWidth'(tree_word(w, field_r, qual_generator.next())));
+        tree_words++;
+      end
+      remaining -= period_length;
+    end
+    sig_rec = misr.signature();
+  endfunction
+
+endclass
