@@ -9,7 +9,7 @@ LIST ?= $(TEST_LIST)
 
 TB_SOURCES := dv/model/lvt_model_pkg.sv dv/tb/lvt_tb_if.sv dv/tb/lvt_tb_pkg.sv \
   dv/tests/lvt_tests.sv dv/tb/tb_top.sv
-TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/model/*.sv dv/tb/*.svh) dv/tests/lvt_tests_proto.sv $(wildcard rtl/*.sv rtl/*.svh) rtl/large.f rtl/small.f
+TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/model/*.sv dv/tb/*.svh) $(wildcard dv/tests/*.sv) $(wildcard rtl/*.sv rtl/*.svh) rtl/large.f rtl/small.f
 
 # The C++ is compiled at -O1 rather than Verilator's -Os. The large build then
 # takes about 30% less compile time, and spi_random ran 15% faster.

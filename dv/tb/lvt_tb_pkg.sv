@@ -2727,7 +2727,7 @@ package lvt_tb_pkg;
     // CLOCK STEP
     // Inputs are driven at the falling edge and outputs are read 1 ns later,
     // so every value belongs to the clock that ends at the next rising edge.
-    task tick();
+    virtual task tick();
       lvt_apb_req finished;
       @(negedge vif.clk_i);
       clock++;
@@ -2803,7 +2803,7 @@ package lvt_tb_pkg;
     endfunction
 
     // APB COMPLETION
-    function void complete(lvt_apb_req req);
+    virtual function void complete(lvt_apb_req req);
       bit expect_error;
       string kind;
       bit [11:0] err_addr;
@@ -3202,4 +3202,6 @@ package lvt_tb_pkg;
       end
     endfunction
   endclass
+
+  `include "lvt_tb_bist.svh"
 endpackage

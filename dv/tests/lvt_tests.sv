@@ -41,6 +41,7 @@ package lvt_tests_pkg;
   endclass
 
   typedef class lvt_proto_tests;
+  typedef class lvt_bist_tests;
 
   class lvt_tests;
     lvt_env env;
@@ -1032,6 +1033,11 @@ package lvt_tests_pkg;
 
     // DISPATCH
     task run(string name);
+      if (lvt_bist_tests::owns(name)) begin
+        lvt_bist_env bist_env;
+        bist_env = new(env.vif, build, env.max_clocks);
+        env = bist_env;
+      end
       env.reset_dut(4);
       case (name)
         "uart_random": random_run(PROTO_UART);
@@ -1058,6 +1064,11 @@ package lvt_tests_pkg;
           bit found;
           proto = new(this);
           proto.run(name, found);
+          if (!found && lvt_bist_tests::owns(name)) begin
+            lvt_bist_tests bist;
+            bist = new(this);
+            bist.run(name, found);
+          end
           if (!found) begin
             $display("FAIL %s (unknown test)", name);
             $fatal(1, "unknown test");
@@ -1070,4 +1081,5 @@ package lvt_tests_pkg;
   endclass
 
   `include "lvt_tests_proto.sv"
+  `include "lvt_tests_bist.sv"
 endpackage

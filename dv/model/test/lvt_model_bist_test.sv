@@ -208,16 +208,14 @@ module lvt_model_bist_test;
       longint activity;
 
       // Many test configurations never reach a trigger branch, so the
-      // activity check runs several seeds.
+      // activity check runs ten periods.
       bist = new(build);
       activity = 0;
-      for (int seed = 1; seed <= 6; seed++) begin
-        bist.tree_session(seed, 5000);
-        if (bist.tree_periods != 2 || bist.tree_words != 5000) activity = -1;
-        if (activity >= 0) activity += bist.tree_triggers + bist.tree_rearms;
-      end
-      check($sformatf("tree session spc %0d: 2 periods, %0d triggers and re-arms over 6 seeds",
-                      build.spc, activity), activity > 0);
+      bist.tree_session(5, 40961);
+      if (bist.tree_periods == 11 && bist.tree_words == 40961)
+        activity = bist.tree_triggers + bist.tree_rearms;
+      check($sformatf("tree session spc %0d: 11 periods, %0d triggers and re-arms", build.spc,
+                      activity), activity > 0);
       bist.tree_session(1, 5000);
       first = bist.sig_rec;
       bist.tree_session(1, 5000);

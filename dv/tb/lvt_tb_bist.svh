@@ -1,0 +1,433 @@
+  // SELF-TEST REGISTERS
+  localparam bit [11:0] AddrBistCtrl = 12'h060;
+  localparam bit [11:0] AddrBistCfg = 12'h064;
+  localparam bit [11:0] AddrBistLen = 12'h068;
+  localparam bit [11:0] AddrBistSeed = 12'h06C;
+  localparam bit [11:0] AddrBistStatus = 12'h070;
+  localparam bit [11:0] AddrBistSigFe0 = 12'h080;
+  localparam bit [11:0] AddrBistSigRec = 12'h090;
+  localparam bit [11:0] BistBlockFirst = 12'h060;
+  localparam bit [11:0] BistBlockLast = 12'h09C;
+
+  localparam bit [31:0] BistLenReset = 32'h0001_0000;
+  localparam bit [31:0] BistLenMask = 32'h0001_FFFF;
+  localparam int unsigned BistLenMax = 65536;
+  localparam bit [31:0] StatusSelfTest = 32'h0000_1000;
+  localparam bit [31:0] IrqSelfTest = 32'h2;
+
+  // ENVIRONMENT WITH SELF-TEST SESSIONS
+  // From the START write on, the sample port is driven with words that the
+  // design must ignore, and no accepted word goes to the scoreboard.
+  class lvt_bist_env extends lvt_env;
+    lvt_model_bist bist;
+
+    // register state as software sees it
+    bit [31:0] bist_cfg;
+    bit [31:0] bist_len;
+    bit [31:0] bist_seed;
+    bit busy;
+    bit done;
+    bit last_session;
+    bit [31:0] sig_fe[MaxSlots];
+    bit [31:0] sig_rec;
+
+    // running session
+    bit session_open;
+    bit session_tree;
+    bit [31:0] session_seed;
+    int unsigned session_length;
+    longint unsigned start_clock;
+    longint unsigned busy_clock;  // last BIST_STATUS read with BUSY
+    longint unsigned end_clock;  // BIST_STATUS read that first showed the end
+    longint unsigned garbage_until;
+    longint unsigned irq_high[$];
+    bit status_noted;
+
+    // counts
+    longint unsigned sessions;
+    longint unsigned session_clocks;
+    longint unsigned port_offered;
+    longint unsigned refused_starts;
+    longint unsigned refused_ctrl;
+    int unsigned signature_errors;
+    bit refusal_expected;  // the next ARM must be refused by the commit checks
+
+    function new(virtual lvt_tb_if vif, lvt_build_t build, longint unsigned max_clocks);
+      super.new(vif, build, max_clocks);
+      bist = new(build);
+      bist.compact_lanes = $test$plusargs("BIST_COMPACT_LANES");
+      bist_reset();
+    endfunction
+
+    function void bist_reset();
+      bist_cfg = 0;
+      bist_len = BistLenReset;
+      bist_seed = 1;
+      busy = 0;
+      done = 0;
+      last_session = 0;
+      foreach (sig_fe[s]) sig_fe[s] = 0;
+      sig_rec = 0;
+      session_open = 0;
+    endfunction
+
+    // CLOCK STEP
+    virtual task tick();
+      lvt_apb_req finished;
+      if (!session_open) begin
+        super.tick();
+        return;
+      end
+
+      @(negedge vif.clk_i);
+      clock++;
+      session_clocks++;
+      if (clock > max_clocks) begin
+        $display("ERROR watchdog: no end after %0d clocks", max_clocks);
+        errors++;
+        finish("watchdog");
+      end
+      for (int unsigned ch = 0; ch < WordChannels; ch++) vif.sample[ch] = 16'($urandom);
+      vif.sample_valid = (clock <= garbage_until);
+      if (vif.sample_valid) port_offered++;
+      apb.drive();
+      #1;
+      check_reset_outputs();
+      finished = apb.sample(clock);
+      if (finished != null) complete(finished);
+      if (session_open && vif.irq && clock >= start_clock + 2) irq_high.push_back(clock);
+      if (vif.trigger) error("trigger_o during a self-test session");
+      else if (record_seen && vif.record != held_record)
+        error("record_o changed during a self-test session");
+      scoreboard.check_clock(clock, vif.trigger, vif.record);
+    endtask
+
+    // APB COMPLETION
+    function bit bist_address(bit [11:0] word);
+      return word >= BistBlockFirst && word <= BistBlockLast;
+    endfunction
+
+    function void expect_error(lvt_apb_req req, bit expected, string what);
+      if (req.slverr != expected) begin
+        error($sformatf("pslverr_o %0d for %s 0x%03h (%s, data 0x%08h), expected %0d",
+                        req.slverr, req.write ? "write" : "read", req.addr, what, req.data,
+                        expected));
+      end
+    endfunction
+
+    function void expect_data(lvt_apb_req req, bit [31:0] expected, string what);
+      if (req.rdata != expected) begin
+        error($sformatf("%s: read 0x%08h at 0x%03h, expected 0x%08h", what, req.rdata, req.addr,
+                        expected));
+      end
+    endfunction
+
+    static function bit [31:0] strobed(bit [31:0] old, bit [31:0] data, bit [3:0] strb,
+                                       bit [31:0] mask);
+      bit [31:0] keep;
+      keep = '0;
+      for (int b = 0; b < 4; b++) begin
+        if (strb[b]) keep[8*b+:8] = 8'hFF;
+      end
+      keep &= mask;
+      return (old & ~keep) | (data & keep);
+    endfunction
+
+    virtual function void complete(lvt_apb_req req);
+      bit [11:0] word;
+      word = {req.addr[11:2], 2'b00};
+      if (session_open && word == AddrStatus && !req.write) begin
+        status_in_session(req);
+      end else if (session_open && word == AddrCtrl && req.write) begin
+        ctrl_in_session(req);
+      end else if (refusal_expected && word == AddrCtrl && req.write && req.strb[0] &&
+                   req.data == CtrlArm) begin
+        refused_commit(req);
+      end else if (bist_address(word)) begin
+        complete_bist(req, word);
+      end else begin
+        super.complete(req);
+      end
+      if (verbose && word == AddrCtrl && req.write) begin
+        $display("clock %0d: CTRL write 0x%0h, pslverr_o %0d, %0d commits", req.clock, req.data,
+                 req.slverr, commits);
+      end
+    endfunction
+
+    // STATUS reads SELF_TEST with every slot out of RUN. The arm state and
+    // the sequencer state of a session are not stated, so they are shown once
+    // and not compared.
+    function void status_in_session(lvt_apb_req req);
+      expect_error(req, 0, "STATUS");
+      if ((req.rdata & 32'hFFFF_FF00) != StatusSelfTest) begin
+        error($sformatf("STATUS 0x%08h during a session, expected SELF_TEST alone in [31:8]",
+                        req.rdata));
+      end
+      if (!status_noted) begin
+        $display("clock %0d: STATUS 0x%08h during a session", req.clock, req.rdata);
+        status_noted = 1;
+      end
+    endfunction
+
+    // ARM and DISARM are refused during a session and change nothing
+    function void ctrl_in_session(lvt_apb_req req);
+      bit refused;
+      refused = req.strb[0] && (req.data[0] || req.data[1]);
+      expect_error(req, refused, "CTRL during a session");
+      if (refused) refused_ctrl++;
+    endfunction
+
+    function void refused_commit(lvt_apb_req req);
+      bit [11:0] err_addr;
+      refusal_expected = 0;
+      expect_error(req, 0, "CTRL ARM with an illegal field");
+      if (scoreboard.commit(req.clock, image, err_addr))
+        error("model accepted a commit that the test made illegal");
+    endfunction
+
+    function void complete_bist(lvt_apb_req req, bit [11:0] word);
+      int unsigned slot;
+      case (word)
+        AddrBistCtrl: begin
+          if (!req.write) begin
+            expect_error(req, 0, "BIST_CTRL");
+            expect_data(req, 0, "BIST_CTRL reads 0");
+          end else if (req.data[0]) begin
+            start_request(req);
+          end else begin
+            expect_error(req, 0, "BIST_CTRL");
+          end
+        end
+        AddrBistCfg: begin
+          expect_error(req, 0, "BIST_CFG");
+          if (req.write) bist_cfg = strobed(bist_cfg, req.data, req.strb, 32'h1);
+          else expect_data(req, bist_cfg, "BIST_CFG");
+        end
+        AddrBistLen: begin
+          expect_error(req, 0, "BIST_LEN");
+          if (req.write) bist_len = strobed(bist_len, req.data, req.strb, BistLenMask);
+          else expect_data(req, bist_len, "BIST_LEN");
+        end
+        AddrBistSeed: begin
+          expect_error(req, 0, "BIST_SEED");
+          if (req.write) bist_seed = strobed(bist_seed, req.data, req.strb, 32'hFFFF_FFFF);
+          else expect_data(req, bist_seed, "BIST_SEED");
+        end
+        AddrBistStatus: begin
+          expect_error(req, 0, "BIST_STATUS");
+          if (!req.write) bist_status(req);
+        end
+        AddrBistSigRec: begin
+          expect_error(req, 0, "BIST_SIG_REC");
+          if (!req.write) expect_data(req, sig_rec, "BIST_SIG_REC");
+        end
+        default: begin
+          if (word >= AddrBistSigFe0 && word < AddrBistSigRec) begin
+            // Signature registers of absent slots read 0. The specification
+            // does not say whether they also answer pslverr_o, so either is
+            // taken.
+            slot = (word - AddrBistSigFe0) / 4;
+            if (slot < build.num_slots) begin
+              expect_error(req, 0, "BIST_SIG_FE");
+              if (!req.write) begin
+                expect_data(req, sig_fe[slot], $sformatf("BIST_SIG_FE%0d", slot));
+              end
+            end else if (!req.write) begin
+              expect_data(req, 0, $sformatf("BIST_SIG_FE%0d of an absent slot", slot));
+            end
+          end else begin
+            expect_error(req, 1, "unmapped self-test address");
+          end
+        end
+      endcase
+    endfunction
+
+    // START in clock w
+    function void start_request(lvt_apb_req req);
+      bit refuse;
+      refuse = busy || bist_len == 0 || bist_len > BistLenMax;
+      expect_error(req, refuse, "BIST_CTRL.START");
+      if (refuse) begin
+        refused_starts++;
+        return;
+      end
+      if (req.slverr) return;
+
+      busy = 1;
+      done = 0;
+      last_session = bist_cfg[0];
+      session_open = 1;
+      session_tree = bist_cfg[0];
+      session_seed = bist_seed;
+      session_length = bist_len;
+      start_clock = req.clock;
+      busy_clock = req.clock;
+      garbage_until = req.clock + session_length / 2;
+      irq_high.delete();
+      status_noted = 0;
+      sessions++;
+
+      // the session's commit drops every word in flight
+      scoreboard.model.self_test_start();
+      scoreboard.flush(req.clock);
+      scoreboard.status_restart(req.clock);
+      scoreboard.run_slots = '0;
+
+      if (session_tree) bist.tree_session(session_seed, session_length);
+      else bist.slot_session(scoreboard.model.cfg, session_seed, session_length);
+      if (verbose) begin
+        $display("clock %0d: %s session, seed 0x%08h, %0d words", clock,
+                 session_tree ? "TREE" : "SLOT", session_seed, session_length);
+      end
+    endfunction
+
+    function void bist_status(lvt_apb_req req);
+      bit [31:0] expected;
+      if (session_open && !req.rdata[0]) begin
+        session_open = 0;
+        busy = 0;
+        done = 1;
+        end_clock = req.clock;
+        foreach (irq_high[i]) begin
+          if (irq_high[i] <= busy_clock) begin
+            error($sformatf("irq_o high in clock %0d of a session", irq_high[i]));
+            break;
+          end
+        end
+        if (session_tree) begin
+          sig_rec = bist.sig_rec;
+        end else begin
+          for (int s = 0; s < build.num_slots; s++) sig_fe[s] = bist.sig_fe[s];
+        end
+      end else if (session_open) begin
+        busy_clock = req.clock;
+      end
+      expected = {29'b0, last_session, done, busy};
+      if (req.rdata != expected) begin
+        error($sformatf("BIST_STATUS 0x%08h in clock %0d, expected 0x%08h", req.rdata, req.clock,
+                        expected));
+      end
+    endfunction
+
+    // SESSIONS
+    task set_session(bit tree, bit [31:0] seed, int unsigned length);
+      write(AddrBistCfg, 32'(tree));
+      write(AddrBistLen, length);
+      write(AddrBistSeed, seed);
+    endtask
+
+    task start();
+      write(AddrBistCtrl, 32'h1);
+    endtask
+
+    // Polls BIST_STATUS until the session ends
+    task wait_session();
+      bit [31:0] data;
+      longint unsigned limit;
+      limit = clock + 4 * longint'(session_length) + 200_000;
+      while (session_open) begin
+        run_clocks(pick(1, 200));
+        read(AddrBistStatus, data);
+        if (session_open && clock > limit) begin
+          error($sformatf("self-test session without an end after %0d clocks",
+                          clock - start_clock));
+          session_open = 0;
+        end
+      end
+    endtask
+
+    task check_signatures();
+      bit [31:0] data;
+      bit [31:0] compact[MaxSlots];
+      string name;
+      name = $sformatf("%s session, seed 0x%08h, %0d words", session_tree ? "TREE" : "SLOT",
+                       session_seed, session_length);
+      if (session_tree) begin
+        read(AddrBistSigRec, data);
+        $display("%s: record signature 0x%08h, model 0x%08h (%0d periods, %0d triggers, %0d re-arms, %0d overrun words), ended by clock %0d",
+                 name, data, bist.sig_rec, bist.tree_periods, bist.tree_triggers,
+                 bist.tree_rearms, bist.tree_overruns, end_clock - start_clock);
+        if (data != bist.sig_rec) signature_mismatch(name, "record", data, bist.sig_rec);
+      end else begin
+        for (int s = 0; s < build.num_slots; s++) begin
+          read(AddrBistSigFe0 + 12'(4 * s), data);
+          $display("%s: slot %0d (%s) signature 0x%08h, model 0x%08h (%0d lanes, %0d markers), ended by clock %0d",
+                   name, s, proto_name(scoreboard.model.cfg.proto[s]), data, bist.sig_fe[s],
+                   bist.slot_lanes[s], bist.slot_markers[s], end_clock - start_clock);
+          if (data != bist.sig_fe[s]) begin
+            signature_mismatch(name, $sformatf("slot %0d", s), data, bist.sig_fe[s]);
+            compact_check(s, data);
+          end
+        end
+        read(AddrBistSigRec, data);
+      end
+    endtask
+
+    function void signature_mismatch(string name, string which, bit [31:0] seen,
+                                     bit [31:0] expected);
+      signature_errors++;
+      error($sformatf("%s: %s signature 0x%08h, model 0x%08h", name, which, seen, expected));
+    endfunction
+
+    // On a mismatch, tells whether the design packs used lanes from lane 0
+    function void compact_check(int unsigned slot, bit [31:0] seen);
+      lvt_model_bist other;
+      other = new(build);
+      other.compact_lanes = !bist.compact_lanes;
+      other.slot_session(scoreboard.model.cfg, session_seed, session_length);
+      $display("  slot %0d with lanes %s: model 0x%08h%s", slot,
+               other.compact_lanes ? "packed from lane 0" : "placed by decision",
+               other.sig_fe[slot], (other.sig_fe[slot] == seen) ? ", matches the design" : "");
+    endfunction
+
+    static function string proto_name(int unsigned proto);
+      case (proto)
+        PROTO_UART: return "UART";
+        PROTO_LIN: return "LIN";
+        PROTO_CAN: return "CAN";
+        PROTO_SPI: return "SPI";
+        PROTO_I2C: return "I2C";
+        default: return "OFF";
+      endcase
+    endfunction
+
+    // One session from the register writes to the signature reads
+    task run_session(bit tree, bit [31:0] seed, int unsigned length);
+      set_session(tree, seed, length);
+      start();
+      if (!session_open) begin
+        error("START refused with a legal length and no session running");
+        return;
+      end
+      wait_session();
+      check_signatures();
+      after_session();
+    endtask
+
+    // The engine is DISARMED with every slot IDLE, and software clears the
+    // self-test interrupt.
+    task after_session();
+      bit [31:0] data;
+      read(AddrStatus, data);
+      if (data != 0) error($sformatf("STATUS 0x%08h after a session, expected 0", data));
+      read(AddrIrqStatus, data);
+      if (!data[1]) error($sformatf("IRQ_STATUS 0x%08h after a session, SELF_TEST not set", data));
+      write(AddrIrqStatus, IrqSelfTest);
+      read(AddrIrqStatus, data);
+      if (data[1]) error("IRQ_STATUS.SELF_TEST still set after its W1C");
+      read(AddrError, data);
+      if (data[1] != scoreboard.model.overrun_seen()) begin
+        // A session's sequencer steps are not said to reach ERROR.OVERRUN
+        $display("clock %0d: ERROR 0x%08h after a session, model OVERRUN %0d; cleared", clock,
+                 data, scoreboard.model.overrun_seen());
+        write(AddrError, 32'h2);
+        scoreboard.model.clear_errors(2'b10);
+      end
+    endtask
+
+    function void bist_report();
+      $display(
+          "self-test: %0d sessions, %0d signature mismatches, %0d session clocks, %0d port words offered during sessions, %0d refused STARTs, %0d refused CTRL writes",
+          sessions, signature_errors, session_clocks, port_offered, refused_starts, refused_ctrl);
+    endfunction
+  endclass

@@ -1,0 +1,295 @@
+  // SELF-TEST TESTS
+  class lvt_bist_tests;
+    lvt_tests base;
+    lvt_bist_env env;
+    lvt_build_t build;
+
+    function new(lvt_tests base);
+      this.base = base;
+      build = base.build;
+      if (!$cast(env, base.env)) $fatal(1, "self-test tests need the self-test environment");
+    endfunction
+
+    static function bit owns(string name);
+      return name inside {"bist_slot", "bist_tree", "bist_apb"};
+    endfunction
+
+    function int unsigned plusarg(string key, int unsigned fallback);
+      return base.plusarg(key, fallback);
+    endfunction
+
+    // SLOT PROTOCOLS
+    // Legal settings for every protocol, with short bit periods so that the
+    // generator lines, which toggle about once in four words, make frames.
+    task write_slot(int unsigned s, proto_e proto);
+      int unsigned period;
+      int unsigned sample_point;
+      int unsigned sjw;
+      bit [31:0] uart;
+      bit [31:0] spi;
+
+      period = chance(80) ? pick(8, 40) : pick(41, 400);
+      sample_point = pick(1, period - 1);
+      sjw = pick(0, (period - 6 < 8) ? period - 6 : 8);
+      uart = {23'b0, 1'(pick(0, 1)), 1'b0, 3'(pick(0, 4)), 4'(pick(5, 9))};
+      spi = {20'b0, 1'(pick(0, 1)), 1'(pick(0, 1)), 1'(pick(0, 1)), 1'(pick(0, 1)), 2'b0,
+             6'(pick(4, 32))};
+      env.write(slot_addr(s, SlotProto), proto);
+      env.write(slot_addr(s, SlotLines), $urandom & 32'h001F_1F1F & lines_mask());
+      env.write(slot_addr(s, SlotPeriod), period);
+      env.write(slot_addr(s, SlotSample), sample_point);
+      env.write(slot_addr(s, SlotFrac), $urandom & 32'hFFFF);
+      env.write(slot_addr(s, SlotSjw), sjw);
+      env.write(slot_addr(s, SlotUart), uart);
+      env.write(slot_addr(s, SlotSpi), spi);
+      env.write(slot_addr(s, SlotExt), pick(0, 1));
+    endtask
+
+    function bit [31:0] lines_mask();
+      bit [31:0] channel;
+      channel = 32'(build.num_channels - 1);
+      return {11'h0, 1'b1, channel[3:0], 3'b0, 1'b1, channel[3:0], 3'b0, 1'b1, channel[3:0]};
+    endfunction
+
+    static function string proto_list(proto_e protos[MaxSlots], int unsigned slots);
+      string text;
+      text = "";
+      for (int s = 0; s < slots; s++) text = {text, " ", lvt_bist_env::proto_name(protos[s])};
+      return text;
+    endfunction
+
+    // Every protocol appears over the configurations, OFF included
+    task commit_protocols(int unsigned index);
+      proto_e protos[MaxSlots];
+      proto_e all[6] = '{PROTO_UART, PROTO_SPI, PROTO_CAN, PROTO_I2C, PROTO_LIN, PROTO_OFF};
+      for (int s = 0; s < build.num_slots; s++) begin
+        protos[s] = all[(index * build.num_slots + s + pick(0, 1) * 3) % 6];
+        write_slot(s, protos[s]);
+      end
+      env.arm();
+      $display("clock %0d: slots committed as%s", env.clock, proto_list(protos, build.num_slots));
+    endtask
+
+    function bit [31:0] draw_seed(int unsigned index);
+      case (index)
+        0: return 32'h1;
+        1: return lvt_model_lfsr::constant(0);  // generator 0 starts from C(0)
+        2: return 32'hFFFF_FFFF;
+        default: return $urandom;
+      endcase
+    endfunction
+
+    // SLOT sessions over several protocol sets, seeds and lengths
+    task bist_slot();
+      int unsigned lengths[4];
+      int unsigned configs;
+      int unsigned session;
+      configs = plusarg("CONFIGS", 3);
+      session = 0;
+      for (int unsigned index = 0; index < configs; index++) begin
+        commit_protocols(index);
+        lengths = '{1, pick(2, 300), pick(1000, 6000), (index == 0) ? 20000 : pick(4096, 8192)};
+        foreach (lengths[k]) begin
+          env.run_session(0, draw_seed(session), lengths[k]);
+          session++;
+        end
+      end
+      env.bist_report();
+    endtask
+
+    // TREE sessions, one of the full 65,536 words and others that end
+    // inside a period
+    task bist_tree();
+      int unsigned lengths[$];
+      lengths = '{BistLenMax, 1, 4096, 4097, pick(2, 4095), pick(4098, 12287)};
+      if ($test$plusargs("SHORT")) lengths = '{4097, pick(2, 4095)};
+      foreach (lengths[k]) env.run_session(1, draw_seed(k), lengths[k]);
+      env.bist_report();
+    endtask
+
+    // REGISTERS
+    task reset_values();
+      bit [31:0] data;
+      env.read(AddrBistCtrl, data);
+      env.read(AddrBistCfg, data);
+      env.read(AddrBistLen, data);
+      env.read(AddrBistSeed, data);
+      env.read(AddrBistStatus, data);
+      for (int s = 0; s < MaxSlots; s++) env.read(AddrBistSigFe0 + 12'(4 * s), data);
+      env.read(AddrBistSigRec, data);
+    endtask
+
+    task access_types();
+      bit [31:0] data;
+      bit [11:0] unmapped[6] = '{12'h074, 12'h078, 12'h07C, 12'h094, 12'h098, 12'h09C};
+
+      // RW fields and reserved bits
+      env.write(AddrBistCfg, 32'hFFFF_FFFF);
+      env.read(AddrBistCfg, data);
+      env.write(AddrBistCfg, 32'h0);
+      env.write(AddrBistLen, 32'hFFFF_FFFF);
+      env.read(AddrBistLen, data);
+      env.write(AddrBistLen, 32'h1234_5678, 4'b0101);
+      env.read(AddrBistLen, data);
+      env.write(AddrBistSeed, 32'hA5A5_5A5A);
+      env.write(AddrBistSeed, 32'h0102_0304, 4'b1010);
+      env.read(AddrBistSeed, data);
+
+      // RO and W1 registers ignore writes
+      env.write(AddrBistStatus, 32'hFFFF_FFFF);
+      env.read(AddrBistStatus, data);
+      env.write(AddrBistSigRec, 32'hFFFF_FFFF);
+      env.read(AddrBistSigRec, data);
+      env.write(AddrBistSigFe0, 32'hFFFF_FFFF);
+      env.read(AddrBistSigFe0, data);
+      env.write(AddrBistCtrl, 32'h0);
+      env.read(AddrBistCtrl, data);
+      foreach (unmapped[i]) begin
+        env.read(unmapped[i], data);
+        env.write(unmapped[i], 32'hFFFF_FFFF);
+      end
+
+      // START refused for lengths 0 and above 65,536
+      env.write(AddrBistLen, 0);
+      env.start();
+      env.write(AddrBistLen, BistLenMax + 1);
+      env.start();
+      env.write(AddrBistLen, BistLenMask);
+      env.start();
+      env.read(AddrBistStatus, data);
+      if (env.refused_starts != 3) env.error("START with an illegal length was not refused");
+    endtask
+
+    // A refused commit leaves IRQ_STATUS.COMMIT_REFUSED pending, so that
+    // irq_o is high whenever the session does not hold it low.
+    task pending_interrupt();
+      bit [31:0] data;
+      env.write(AddrIrqEnable, 32'h7);
+      env.write(slot_addr(0, SlotUart), 32'h3);
+      env.refusal_expected = 1;
+      env.write(AddrCtrl, CtrlArm);
+      env.read(AddrError, data);
+      if (!data[0]) env.error($sformatf("ERROR 0x%08h after a refused commit", data));
+      env.write(AddrError, 32'h1);
+      env.scoreboard.model.clear_errors(2'b01);
+      env.write(slot_addr(0, SlotUart), 32'h8);
+      env.run_clocks(3);
+      if (!env.vif.irq) env.error("irq_o low with IRQ_STATUS.COMMIT_REFUSED pending and enabled");
+    endtask
+
+    task check_live(bit [31:0] expected[5], string when);
+      bit [31:0] data;
+      bit [11:0] addrs[5] = '{AddrLastTsLo, AddrLastTsHi, AddrLastInfo, AddrRearmTsLo, AddrRearmTsHi};
+      foreach (addrs[i]) begin
+        env.read(addrs[i], data);
+        if (data != expected[i]) begin
+          env.error($sformatf("0x%03h reads 0x%08h %s, 0x%08h during the session", addrs[i], data,
+                              when, expected[i]));
+        end
+      end
+    endtask
+
+    // Register behaviour around a SLOT session started under traffic, then
+    // normal triggering after a new ARM
+    task bist_apb();
+      lvt_config configuration;
+      bit [31:0] data;
+      bit [31:0] live[5];
+      bit [31:0] trig_count;
+      bit [31:0] error_addr;
+      bit [11:0] addrs[5] = '{AddrLastTsLo, AddrLastTsHi, AddrLastInfo, AddrRearmTsLo, AddrRearmTsHi};
+      record_t last;
+      bit [31:0] info;
+      longint unsigned matched;
+
+      reset_values();
+      access_types();
+      pending_interrupt();
+
+      // triggers before the session
+      configuration = base.new_config(PROTO_UART, 0);
+      base.frequent_trigger(configuration, 2 * build.spc);
+      env.settle(configuration);
+      env.write_config(configuration, 0);
+      env.arm();
+      env.run_words(2);
+      env.apply_knobs(configuration);
+      env.start_traffic(configuration, plusarg("FRAMES", 200), 1);
+      env.run_words(plusarg("WORDS", 20000));
+      if (env.acq.since_reset == 0) $display("note: no record before the session");
+
+      // session under traffic
+      env.set_session(0, $urandom, plusarg("LENGTH", 20000));
+      env.start();
+      if (!env.session_open) env.error("START refused with a legal length and no session running");
+      env.read(AddrStatus, data);
+      env.read(AddrIrqStatus, data);
+      if (data[1]) env.error($sformatf("IRQ_STATUS 0x%08h during a session", data));
+      env.read(AddrTrigCount, trig_count);
+      foreach (addrs[i]) env.read(addrs[i], live[i]);
+      env.read(AddrErrorAddr, error_addr);
+
+      // refused requests and shadow writes, with an illegal shadow that a
+      // commit check would report
+      env.write(slot_addr(0, SlotUart), 32'h3);
+      env.start();
+      env.write(AddrCtrl, CtrlArm);
+      env.write(AddrCtrl, CtrlDisarm);
+      env.write(AddrCtrl, CtrlArm | CtrlDisarm);
+      env.read(AddrError, data);
+      if (data[0]) env.error($sformatf("ERROR 0x%08h after ARM writes during a session", data));
+      env.read_check(AddrErrorAddr, error_addr, "ERROR_ADDR after ARM writes during a session");
+      env.write(slot_addr(0, SlotUart), 32'h8);
+      env.read_check(slot_addr(0, SlotUart), 32'h8, "shadow write during a session");
+      env.write(AddrBistSeed, $urandom);
+      env.write(AddrBistLen, pick(1, BistLenMax));
+      env.read(AddrBistStatus, data);
+      if (env.refused_ctrl != 3) env.error("ARM or DISARM during a session was not refused");
+      if (!env.session_open) env.error("session ended before its register checks were done");
+
+      env.wait_session();
+      env.check_signatures();
+      env.run_clocks(3);
+      if (!env.vif.irq) env.error("irq_o low after the session with interrupts pending");
+      env.read(AddrIrqStatus, data);
+      if (data[2:1] != 2'b11) env.error($sformatf("IRQ_STATUS 0x%08h after the session", data));
+      env.read_check(AddrTrigCount, trig_count, "TRIG_COUNT after the session");
+      check_live(live, "after the session");
+      if (env.acq.entries.size() > 0) begin
+        last = env.acq.entries[$].record;
+        info = '0;
+        info[2:0] = last.state;
+        info[6:4] = last.source;
+        info[13:8] = last.field;
+        info[31] = 1;
+        if (live[0] != last.timestamp[31:0] || live[1] != 32'(last.timestamp[47:32]) ||
+            live[2] != info)
+          env.error($sformatf("LAST_* 0x%08h 0x%08h 0x%08h, last record ts %0d info 0x%08h",
+                              live[0], live[1], live[2], last.timestamp, info));
+      end
+      env.after_session();
+      env.write(AddrIrqStatus, 32'h7);
+      env.run_clocks(3);
+      if (env.vif.irq) env.error("irq_o high after every interrupt was cleared");
+
+      // The rest of the stimulus plays out disarmed, then a new ARM
+      env.drain();
+      configuration = base.new_config(PROTO_UART, 0);
+      base.frequent_trigger(configuration, 2 * build.spc);
+      matched = env.scoreboard.matched;
+      env.run_config(configuration, plusarg("FRAMES", 200), 0);
+      if (env.scoreboard.matched == matched) env.error("no record matched after the new ARM");
+      $display("after the new ARM: %0d records matched", env.scoreboard.matched - matched);
+      env.bist_report();
+    endtask
+
+    task run(string name, output bit found);
+      found = 1;
+      case (name)
+        "bist_slot": bist_slot();
+        "bist_tree": bist_tree();
+        "bist_apb": bist_apb();
+        default: found = 0;
+      endcase
+    endtask
+  endclass
