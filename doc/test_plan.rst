@@ -60,6 +60,9 @@ are:
   the other. A 7-bit address decides no earlier than its fifth bit.
 - Sequencer, holdoff, counters, timers, refused commits and status.
 
+``dv/model/test/lvt_model_bist_test.sv`` checks the self-test part of the
+model in the same run (see Self-test below).
+
 ``make xcheck`` writes random streams of all five protocols as VCD, decodes
 them with sigrok-cli's ``uart``, ``spi``, ``i2c``, ``can`` and ``lin``
 decoders, and compares them with the model's field log. Each frame is also
@@ -199,6 +202,94 @@ a ``METRIC`` line. ``dv/tests/tests_long.list`` (``make test-long``) has more
 sequencer setups, frames at exactly 2^24 samples per bit, and the full
 counter run to 2^24.
 
+Self-test
+---------
+
+The model computes every signature from the session kind, seed and length
+and, for a SLOT session, the active configuration. It runs its own copy of
+the generators of the specification. In a SLOT session each slot's line
+generator drives the model's bit recovery and decoders through a line-level
+entry, and the field-event words that come out are packed and compressed as
+the specification states. In a TREE session the field, qualifier and
+configuration generators feed the model's comparators, conditions and
+sequencer through a lane-level entry, each period starting as a commit of its
+decoded test configuration, and the record MISR takes the sequencer result
+of every word.
+
+We place a lane by the decision that made it, so lane ``i`` holds the field
+bit of the word's decision ``i``, and a UART false start takes a lane of its
+own. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
+On a slot mismatch the testbench prints the signature of the other packing
+to show which one the design follows.
+
+The model checks are:
+
+==========================  ==================================================================
+Check                       Expected values
+==========================  ==================================================================
+generator words             the first four words of generators 0, 4, 8 and 9 for seed 1, and
+                            the start from ``C(i)`` when the seed cancels it, from
+                            ``dv/model/test/lvt_bist_reference.py``
+compressors                 MISR state and signature of fixed vector sequences at widths 64,
+                            98 and 134, from the same script
+sizes                       field-event vector width (134, 98) and configuration words
+                            (95, 48)
+field generator             4,000 words per build: lanes in their position ranges, markers on
+                            the lane grid, each instance's weights in arrival order with
+                            ``first`` and ``last`` where they belong, and errors present
+configuration decoder       all-ones and all-zeros words decode to the widest and the
+                            narrowest test configuration
+TREE session                triggers and re-arms over 11 periods, the same signature for the
+                            same seed and length, and a different one for one word less or
+                            another seed
+SLOT session                UART, SPI, CAN and I2C slots give lanes or markers and a nonzero
+                            signature, and a repeat gives the same signatures
+==========================  ==================================================================
+
+The top-level tests run in both builds. Every session is started from
+``BIST_CTRL`` and polled through ``BIST_STATUS`` until BUSY clears, and every
+signature register is compared with the model. From the clock after the
+START write the testbench drives random valid words on the sample port for
+half the session length and then none. None of them counts as accepted, so
+the timestamps of later records show that the session took no word from the
+port. ``trigger_o`` must stay low and ``record_o`` must keep its value.
+
+==========  ===========================================================================
+Test        What it checks
+==========  ===========================================================================
+bist_slot   three protocol sets committed before their sessions, covering UART, SPI,
+            CAN, I2C, LIN and OFF with random rates, sample points, SJW, frame and
+            word settings, and four SLOT sessions per set (1 word, up to 300, up to
+            6,000 and up to 20,000 words) with seeds 1, ``C(0)``, all ones and random
+            ones
+bist_tree   TREE sessions of 65,536, 1, 4,096 and 4,097 words, one inside the first
+            period and one inside the third
+bist_apb    reset values of every self-test register, RW fields with strobes and
+            reserved bits, writes to RO and W1 registers ignored, unmapped addresses
+            in the block answering ``pslverr_o``, START refused for lengths 0, 65,537
+            and 131,071, then a SLOT session started under UART traffic with triggers:
+            STATUS reads SELF_TEST with no slot in RUN, IRQ_STATUS.SELF_TEST stays
+            clear, ``irq_o`` stays low with an enabled interrupt pending, START, ARM,
+            DISARM and ARM with DISARM are refused with ``pslverr_o`` and leave ERROR
+            and ERROR_ADDR alone although the shadow set is illegal, shadow and
+            self-test register writes are taken, then DONE with SELF_TEST set and
+            ``irq_o`` high, STATUS 0 (DISARMED, no slot in RUN), TRIG_COUNT,
+            LAST_* and REARM_* unchanged and LAST_* equal to the last record seen, and
+            the rest of the stimulus played out disarmed, then a new ARM with records
+            checked against the model
+==========  ===========================================================================
+
+Where the specification leaves a value open, the tests take these readings:
+
+- The arm state and sequencer state in STATUS during a session are printed
+  once and not compared.
+- Whether the sequencer steps of a session set ``ERROR.OVERRUN`` is not
+  stated. After each session ERROR is read, printed when it differs from the
+  model, and cleared.
+- The signature registers of slots that the small build lacks must read 0,
+  with or without ``pslverr_o``.
+- ``sample_ready_o`` is not checked during a session.
+
 Unit testbenches
 ----------------
 
@@ -257,6 +348,5 @@ need are not built.
 - I2C at the top level: a STOP after an acknowledged byte and a repeated
   START must not create a data bit, so an in-range comparator on data bytes
   never fires on them (covered in the I2C bit recovery unit test only).
-- Self-test signatures against the model for several seeds and lengths, a
-  session started after traffic has left state behind, and a session with
-  input bubbles.
+- A reset in the middle of a self-test session, and an APB access in the
+  first cycle after it.

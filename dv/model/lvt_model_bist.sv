@@ -115,6 +115,12 @@ class lvt_model_bist;
   longint unsigned slot_lanes[MaxSlots];  // used lanes of the last SLOT session
   longint unsigned slot_markers[MaxSlots];
 
+  // A word with a false start and DECISION_LANES further decisions moves its
+  // last decision to the next word, which the slot model does not do. Such
+  // lanes, and a second lane from one decision, are counted here and left
+  // out of the vector, so a signature after a nonzero count is not exact.
+  longint unsigned unplaced_lanes;
+
   // TREE session state
   lvt_model_cfg test_cfg;
   lvt_model_slot slots[MaxSlots];
@@ -179,12 +185,10 @@ class lvt_model_bist;
     foreach (placed[i]) placed[i] = '0;
     foreach (lanes[i]) begin
       index = compact_lanes ? i : lane_index[i];
-      if (index >= lanes_per_word) begin
-        $error("lvt_model_bist: lane %0d of a word with %0d lanes", index, lanes_per_word);
+      if (index >= lanes_per_word || placed[index].valid || placed[index].err_valid) begin
+        unplaced_lanes++;
         continue;
       end
-      if (placed[index].valid || placed[index].err_valid)
-        $error("lvt_model_bist: two lanes from one decision");
       placed[index] = lanes[i];
     end
 
@@ -212,6 +216,7 @@ class lvt_model_bist;
     int unsigned position;
     int unsigned lane_index[$];
 
+    unplaced_lanes = 0;
     for (int s = 0; s < build.num_slots; s++) begin
       generators[s] = new(seed, GenLine + s);
       misrs[s] = new(fe_width());

@@ -149,8 +149,12 @@
         super.complete(req);
       end
       if (verbose && word == AddrCtrl && req.write) begin
-        $display("clock %0d: CTRL write 0x%0h, pslverr_o %0d, %0d commits", req.clock, req.data,
-                 req.slverr, commits);
+        $display("clock %0d: CTRL write 0x%0h, pslverr_o %0d, %0d commits, last refused at 0x%03h",
+                 req.clock, req.data, req.slverr, commits, scoreboard.model.last_error_addr());
+        if (scoreboard.model.last_error_addr() != 0) begin
+          $display("  image at the refused address: 0x%08h",
+                   image.regs[int'(scoreboard.model.last_error_addr())]);
+        end
       end
     endfunction
 
@@ -358,6 +362,10 @@
             signature_mismatch(name, $sformatf("slot %0d", s), data, bist.sig_fe[s]);
             compact_check(s, data);
           end
+        end
+        if (bist.unplaced_lanes > 0) begin
+          $display("  %0d model lanes beyond DECISION_LANES or from one decision twice",
+                   bist.unplaced_lanes);
         end
         read(AddrBistSigRec, data);
       end

@@ -254,6 +254,8 @@ module lvt_model_bist_test;
       end
       bist.slot_session(cfg, 1, 3000);
       check($sformatf("slot session spc %0d repeats", build.spc), bist.sig_fe == first);
+      check($sformatf("slot session spc %0d: %0d lanes left out", build.spc, bist.unplaced_lanes),
+            bist.unplaced_lanes == 0);
       for (int s = 0; s < build.num_slots; s++) begin
         $display("slot session spc %0d seed 1 length 3000 slot %0d: signature %08h", build.spc, s,
                  first[s]);
