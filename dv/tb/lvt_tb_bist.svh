@@ -164,8 +164,9 @@
     function void status_in_session(lvt_apb_req req);
       expect_error(req, 0, "STATUS");
       if ((req.rdata & 32'hFFFF_FF00) != StatusSelfTest) begin
-        error($sformatf("STATUS 0x%08h during a session, expected SELF_TEST alone in [31:8]",
-                        req.rdata));
+        error($sformatf(
+              "STATUS 0x%08h in clock %0d of a session started in clock %0d, expected SELF_TEST alone in [31:8]",
+              req.rdata, req.clock, start_clock));
       end
       if (!status_noted) begin
         $display("clock %0d: STATUS 0x%08h during a session", req.clock, req.rdata);

@@ -58,12 +58,12 @@
       return text;
     endfunction
 
-    // Every protocol appears over the configurations, OFF included
-    task commit_protocols(int unsigned index);
+    // Every protocol appears over three configurations, OFF included
+    task commit_protocols(int unsigned index, int unsigned rotation);
       proto_e protos[MaxSlots];
       proto_e all[6] = '{PROTO_UART, PROTO_SPI, PROTO_CAN, PROTO_I2C, PROTO_LIN, PROTO_OFF};
       for (int s = 0; s < build.num_slots; s++) begin
-        protos[s] = all[(index * build.num_slots + s + pick(0, 1) * 3) % 6];
+        protos[s] = all[(index * build.num_slots + s + rotation) % 6];
         write_slot(s, protos[s]);
       end
       env.arm();
@@ -84,10 +84,12 @@
       int unsigned lengths[4];
       int unsigned configs;
       int unsigned session;
+      int unsigned rotation;
       configs = plusarg("CONFIGS", 3);
       session = 0;
+      rotation = pick(0, 5);
       for (int unsigned index = 0; index < configs; index++) begin
-        commit_protocols(index);
+        commit_protocols(index, rotation);
         lengths = '{1, pick(2, 300), pick(1000, 6000), (index == 0) ? 20000 : pick(4096, 8192)};
         foreach (lengths[k]) begin
           env.run_session(0, draw_seed(session), lengths[k]);
@@ -206,16 +208,12 @@
       access_types();
       pending_interrupt();
 
-      // triggers before the session
+      // Triggers before the session. The session starts while the noise
+      // generators still toggle the unused channels and the last frames may
+      // still be on the lines.
       configuration = base.new_config(PROTO_UART, 0);
       base.frequent_trigger(configuration, 2 * build.spc);
-      env.settle(configuration);
-      env.write_config(configuration, 0);
-      env.arm();
-      env.run_words(2);
-      env.apply_knobs(configuration);
-      env.start_traffic(configuration, plusarg("FRAMES", 200), 1);
-      env.run_words(plusarg("WORDS", 20000));
+      env.run_config(configuration, plusarg("FRAMES", 100), 0);
       if (env.acq.since_reset == 0) $display("note: no record before the session");
 
       // session under traffic
@@ -244,6 +242,7 @@
       env.write(AddrBistSeed, $urandom);
       env.write(AddrBistLen, pick(1, BistLenMax));
       env.read(AddrBistStatus, data);
+      env.read(AddrStatus, data);
       if (env.refused_ctrl != 3) env.error("ARM or DISARM during a session was not refused");
       if (!env.session_open) env.error("session ended before its register checks were done");
 
