@@ -21,6 +21,8 @@
     // SLOT PROTOCOLS
     // Legal settings for every protocol, with short bit periods so that the
     // generator lines, which toggle about once in four words, make frames.
+    // UART waits for ceil(F x T) quiet samples after the restart and LIN for
+    // a low of 13 bits, which such lines give only at the shortest periods.
     task write_slot(int unsigned s, proto_e proto);
       int unsigned period;
       int unsigned sample_point;
@@ -29,6 +31,7 @@
       bit [31:0] spi;
 
       period = chance(80) ? pick(8, 40) : pick(41, 400);
+      if (proto inside {PROTO_UART, PROTO_LIN} && chance(80)) period = pick(8, 10);
       sample_point = pick(1, period - 1);
       sjw = pick(0, (period - 6 < 8) ? period - 6 : 8);
       uart = {23'b0, 1'(pick(0, 1)), 1'b0, 3'(pick(0, 4)), 4'(pick(5, 9))};
@@ -212,6 +215,7 @@
       // generators still toggle the unused channels and the last frames may
       // still be on the lines.
       configuration = base.new_config(PROTO_UART, 0);
+      configuration.finish();
       base.frequent_trigger(configuration, 2 * build.spc);
       env.run_config(configuration, plusarg("FRAMES", 100), 0);
       if (env.acq.since_reset == 0) $display("note: no record before the session");
@@ -274,6 +278,7 @@
       // The rest of the stimulus plays out disarmed, then a new ARM
       env.drain();
       configuration = base.new_config(PROTO_UART, 0);
+      configuration.finish();
       base.frequent_trigger(configuration, 2 * build.spc);
       matched = env.scoreboard.matched;
       env.run_config(configuration, plusarg("FRAMES", 200), 0);
