@@ -203,6 +203,38 @@ class lvt_model_bist;
     return vector;
   endfunction
 
+  // words of a SLOT session printed word by word, none when debug_to < 0
+  longint debug_from = 0;
+  longint debug_to = -1;
+  int unsigned debug_slot;
+
+  function void show_word(int unsigned s, int unsigned w, lvt_model_slot slot,
+                          const ref bit level[NumLines][MaxSpc]);
+    string text;
+    text = "";
+    for (int line = 0; line < NumLines; line++) begin
+      text = {text, " "};
+      for (int p = 0; p < build.spc; p++) text = {text, level[line][p] ? "1" : "0"};
+    end
+    $display("model slot %0d word %0d lines%s", s, w, text);
+    $display("  bit timing: hunting %0d next start %0d/256 nominal %0d/256 window end %0d next decision %0d resynced %0d recessive run %0d",
+             slot.bitrec.hunting, slot.bitrec.next_start - longint'(w) * build.spc * 256,
+             slot.bitrec.nominal_start - longint'(w) * build.spc * 256,
+             slot.bitrec.window_end - longint'(w) * build.spc,
+             slot.bitrec.next_decision - longint'(w) * build.spc, slot.bitrec.resynced,
+             slot.bitrec.recessive_run);
+    foreach (slot.decisions[i]) begin
+      $display("  decision pos %0d value %0d sof %0d", slot.decisions[i].sample - w * build.spc,
+               slot.decisions[i].value, slot.decisions[i].sof);
+    end
+    foreach (slot.bit_markers[i]) begin
+      $display("  line marker pos %0d kind %0d", slot.bit_markers[i].sample - w * build.spc,
+               slot.bit_markers[i].kind);
+    end
+    foreach (slot.lanes[i]) $display("  lane %0d: %p", slot.lane_decision[i], slot.lanes[i]);
+    foreach (slot.markers[i]) $display("  marker %p", slot.markers[i]);
+  endfunction
+
   // SLOT SESSION
   // The slots decode the generator lines under the active configuration,
   // each from its restart state at the first word of the session.
@@ -237,6 +269,8 @@ class lvt_model_bist;
           end
         end
         slot.decode_lines(longint'(w) * build.spc, level, previous);
+        if (s == debug_slot && longint'(w) >= debug_from && longint'(w) <= debug_to)
+          show_word(s, w, slot, level);
         for (int line = 0; line < NumLines; line++) previous[line] = level[line][build.spc-1];
         lane_index = slot.lane_decision;
         misrs[s].take(fe_vector(slot.lanes, lane_index, slot.markers));

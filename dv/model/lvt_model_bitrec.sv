@@ -210,9 +210,11 @@ class lvt_model_bitrec;
         end
       end
 
-      // CAN hard sync after nine recessive decisions
+      // CAN hard sync after nine recessive decisions, on the first falling
+      // edge in the window of the next bit. It is that bit's one sync, so a
+      // second falling edge before the decision is ignored.
       if (is_can) begin
-        if (falling && recessive_run >= 9) begin
+        if (falling && recessive_run >= 9 && !resynced && sample <= window_end) begin
           hard_sync(sample);
         end else if (!hunting && !resynced && falling && sample <= window_end) begin
           soft_resync(sample);

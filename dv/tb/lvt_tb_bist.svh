@@ -51,6 +51,7 @@
     longint unsigned refused_ctrl;
     int unsigned signature_errors;
     bit refusal_expected;  // the next ARM must be refused by the commit checks
+    int unsigned bisect[$];  // slots to narrow down after a mismatch
 
     function new(virtual lvt_tb_if vif, lvt_build_t build, longint unsigned max_clocks);
       super.new(vif, build, max_clocks);
@@ -362,6 +363,7 @@
           if (data != bist.sig_fe[s]) begin
             signature_mismatch(name, $sformatf("slot %0d", s), data, bist.sig_fe[s]);
             compact_check(s, data);
+            if ($test$plusargs("BISECT")) bisect.push_back(s);
           end
         end
         if (bist.unplaced_lanes > 0) begin
@@ -377,6 +379,44 @@
       signature_errors++;
       error($sformatf("%s: %s signature 0x%08h, model 0x%08h", name, which, seen, expected));
     endfunction
+
+    // With +BISECT, a slot mismatch is narrowed to the first word whose
+    // field-event vector differs, by shorter sessions of the same seed, and
+    // the model's last words are printed.
+    task bisect_slot(int unsigned slot, bit [31:0] seed, int unsigned length);
+      int unsigned good;
+      int unsigned bad;
+      int unsigned middle;
+      bit [31:0] data;
+      lvt_model_bist probe;
+      lvt_model_cfg cfg;
+      good = 0;
+      bad = length;
+      probe = new(build);
+      cfg = scoreboard.model.cfg;
+      while (bad - good > 1) begin
+        middle = (good + bad) / 2;
+        set_session(0, seed, middle);
+        start();
+        wait_session();
+        read(AddrBistSigFe0 + 12'(4 * slot), data);
+        probe.slot_session(cfg, seed, middle);
+        if (data == probe.sig_fe[slot]) good = middle;
+        else bad = middle;
+      end
+      $display("slot %0d: first differing field-event word is word %0d of the session", slot,
+               bad - 1);
+      $display("slot %0d: proto %0d period %0d/256 sample point %0d/256 sjw %0d uart %0d/%0d/%0d spi %0d msb %0d cpol %0d cpha %0d cs high %0d lin enhanced %0d",
+               slot, cfg.proto[slot], cfg.period_fixed[slot], cfg.sample_point_fixed[slot],
+               cfg.sjw[slot], cfg.uart_data_bits[slot], cfg.uart_parity[slot],
+               cfg.uart_stop2[slot], cfg.spi_word_bits[slot], cfg.spi_msb_first[slot],
+               cfg.spi_cpol[slot], cfg.spi_cpha[slot], cfg.spi_cs_high[slot],
+               cfg.lin_enhanced[slot]);
+      probe.debug_slot = slot;
+      probe.debug_from = (bad > 6) ? bad - 6 : 0;
+      probe.debug_to = bad - 1;
+      probe.slot_session(cfg, seed, bad);
+    endtask
 
     // On a mismatch, tells whether the design packs used lanes from lane 0
     function void compact_check(int unsigned slot, bit [31:0] seen);
@@ -411,6 +451,8 @@
       wait_session();
       check_signatures();
       after_session();
+      foreach (bisect[i]) bisect_slot(bisect[i], seed, length);
+      bisect.delete();
     endtask
 
     // The engine is DISARMED with every slot IDLE, and software clears the
