@@ -25,7 +25,8 @@ are:
   glitch filter, parity errors and breaks, and the floor after a false start.
 - The idle wait after a restart: a start edge exactly ``floor(F * T)`` high
   samples after the commit or the last rising edge starts a frame, and one
-  sample earlier does not. A false start does not end the wait.
+  sample earlier does not. A false start after the wait has ended does not
+  bring the wait back.
 - SPI words, ranges, CS cut mid-word and bit-rate errors.
 - CAN standard (0x123) and extended (0x1ABCDE12) frames with their CRC-15
   worked out by polynomial division in the test, a stuff bit right after the
@@ -220,7 +221,10 @@ We place a lane by the decision that made it, so lane ``i`` holds the field
 bit of the word's decision ``i``, and a UART false start takes a lane of its
 own. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
 On a slot mismatch the testbench prints the signature of the other packing
-to show which one the design follows.
+to show which one the design follows. With ``+BISECT`` it also runs shorter
+sessions of the same seed until it finds the first word whose field-event
+vector differs, and the model prints the lines, bit timing, decisions, lanes
+and markers of the last words before it.
 
 The model checks are:
 
@@ -267,7 +271,8 @@ bist_tree   TREE sessions of 65,536, 1, 4,096 and 4,097 words, one inside the fi
 bist_apb    reset values of every self-test register, RW fields with strobes and
             reserved bits, writes to RO and W1 registers ignored, unmapped addresses
             in the block answering ``pslverr_o``, START refused for lengths 0, 65,537
-            and 131,071, then a SLOT session started under UART traffic with triggers:
+            and 131,071, then a SLOT session started right after a UART traffic run
+            with triggers, while noise still toggles the unused channels:
             STATUS reads SELF_TEST with no slot in RUN, IRQ_STATUS.SELF_TEST stays
             clear, ``irq_o`` stays low with an enabled interrupt pending, START, ARM,
             DISARM and ARM with DISARM are refused with ``pslverr_o`` and leave ERROR

@@ -223,6 +223,10 @@ class lvt_model_bist;
              slot.bitrec.window_end - longint'(w) * build.spc,
              slot.bitrec.next_decision - longint'(w) * build.spc, slot.bitrec.resynced,
              slot.bitrec.recessive_run);
+    foreach (slot.bitrec.false_starts[i]) begin
+      $display("  false start pos %0d, idle wait %0d", slot.bitrec.false_starts[i] - w * build.spc,
+               slot.bitrec.idle_wait);
+    end
     foreach (slot.decisions[i]) begin
       $display("  decision pos %0d value %0d sof %0d", slot.decisions[i].sample - w * build.spc,
                slot.decisions[i].value, slot.decisions[i].sof);

@@ -240,7 +240,13 @@ class lvt_model_bitrec;
               sample - idle_from >= ceil_fixed(frame_bits * cfg.period_fixed[slot]);
         end
         if (!now) idle_from = -1;
-        if (start_ok) hard_sync(sample);
+
+        // The wait ended in the high run before this edge, so a false start
+        // from it leaves later edges free of the wait.
+        if (start_ok) begin
+          idle_wait = 0;
+          hard_sync(sample);
+        end
         continue;
       end
       if (!now) idle_from = -1;

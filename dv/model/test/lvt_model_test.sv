@@ -1099,12 +1099,12 @@ module lvt_model_test;
       if (decoded) check_entry(name, entries, 0, UART_DATA, 0, 'h41, start + 24, start + 136);
     endtask
 
-    // A false start right after the commit does not end the wait. The pulse
-    // at 200 is sampled high at 208, the frame at 230 comes 29 samples after
-    // the pulse and is not decoded, and the frame at 540 comes 166 samples
-    // after the last stop bit rose and is.
+    // The wait ends at sample 160 of the high line after the commit, so the
+    // pulse at 200 starts a frame and is sampled high at 208, a false start.
+    // The wait does not come back: the frame at 230, 29 samples after the
+    // pulse, is decoded, and so is the one at 540.
     task automatic uart_idle_false_start();
-      string name = "uart idle wait after a false start";
+      string name = "uart idle wait ended before a false start";
       lvt_model model = new(large_build);
       lvt_model_field_t entries[$];
       uart_setup();
@@ -1116,8 +1116,9 @@ module lvt_model_test;
       uart_frame(0, 540, 'h42);
       push_words(model, 0, 47, 16);
       model.take_field_log(0, entries);
-      check($sformatf("%s: one field (got %0d)", name, entries.size()), entries.size() == 1);
-      check_entry(name, entries, 0, UART_DATA, 0, 'h42, 564, 676);
+      check($sformatf("%s: two fields (got %0d)", name, entries.size()), entries.size() == 2);
+      check_entry(name, entries, 0, UART_DATA, 0, 'h41, 254, 366);
+      check_entry(name, entries, 1, UART_DATA, 0, 'h42, 564, 676);
     endtask
 
     // STATUS STATE OUTSIDE ARMED
