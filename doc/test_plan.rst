@@ -295,6 +295,20 @@ Where the specification leaves a value open, the tests take these readings:
   with or without ``pslverr_o``.
 - ``sample_ready_o`` is not checked during a session.
 
+Wall times of single runs, measured on the shared machine while other builds
+ran (Verilator 5.052, ``-O1``):
+
+==========  ==============  ==============
+Run         Large           Small
+==========  ==============  ==============
+bist_slot   9.8 s           1.0 s
+bist_tree   18.4 s          2.5 s
+bist_apb    23.3 s          5.4 s
+==========  ==============  ==============
+
+``dv/model/test/run.sh`` builds and runs both model checks in 69 s on a quiet
+machine and 167 s under load.
+
 Unit testbenches
 ----------------
 
