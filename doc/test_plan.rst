@@ -306,8 +306,8 @@ bist_tree   18.4 s          2.5 s
 bist_apb    23.3 s          5.4 s
 ==========  ==============  ==============
 
-``dv/model/test/run.sh`` builds and runs both model checks in 69 s on a quiet
-machine and 167 s under load.
+``dv/model/test/run.sh`` builds and runs both model checks in 69 s and 167 s in two
+runs on the shared machine.
 
 Unit testbenches
 ----------------

@@ -175,8 +175,8 @@ class lvt_model_bist;
 
   // {marker[1], marker[0], lane[L-1], ..., lane[0]}
   function bit [lvt_model_misr::MaxWidth-1:0] fe_vector(const ref fe_lane_t lanes[$],
-                                                       const ref int unsigned lane_index[$],
-                                                       const ref fe_marker_t markers[$]);
+                                                        const ref int unsigned lane_index[$],
+                                                        const ref fe_marker_t markers[$]);
     bit [lvt_model_misr::MaxWidth-1:0] vector;
     fe_lane_t placed[MaxSpc];
     fe_marker_t marker;
@@ -217,12 +217,13 @@ class lvt_model_bist;
       for (int p = 0; p < build.spc; p++) text = {text, level[line][p] ? "1" : "0"};
     end
     $display("model slot %0d word %0d lines%s", s, w, text);
-    $display("  bit timing: hunting %0d next start %0d/256 nominal %0d/256 window end %0d next decision %0d resynced %0d recessive run %0d",
-             slot.bitrec.hunting, slot.bitrec.next_start - longint'(w) * build.spc * 256,
-             slot.bitrec.nominal_start - longint'(w) * build.spc * 256,
-             slot.bitrec.window_end - longint'(w) * build.spc,
-             slot.bitrec.next_decision - longint'(w) * build.spc, slot.bitrec.resynced,
-             slot.bitrec.recessive_run);
+    $display(
+        "  bit timing: hunting %0d next start %0d/256 nominal %0d/256 window end %0d next decision %0d resynced %0d recessive run %0d",
+        slot.bitrec.hunting, slot.bitrec.next_start - longint'(w) * build.spc * 256,
+        slot.bitrec.nominal_start - longint'(w) * build.spc * 256,
+        slot.bitrec.window_end - longint'(w) * build.spc,
+        slot.bitrec.next_decision - longint'(w) * build.spc, slot.bitrec.resynced,
+        slot.bitrec.recessive_run);
     foreach (slot.bitrec.false_starts[i]) begin
       $display("  false start pos %0d, idle wait %0d", slot.bitrec.false_starts[i] - w * build.spc,
                slot.bitrec.idle_wait);
@@ -333,7 +334,7 @@ class lvt_model_bist;
     bit [31:0] mask;
     int unsigned count;
 
-    cfg = new(build);
+    cfg  = new(build);
     next = 0;
 
     // instances of the build lack nothing below; the rest stay off
@@ -359,7 +360,7 @@ class lvt_model_bist;
     // comparators
     for (int s = 0; s < build.num_slots; s++) begin
       for (int c = 0; c < NumComparators; c++) begin
-        x = words[next];
+        x  = words[next];
         x1 = words[next+1];
         x2 = words[next+2];
         next += 3;
@@ -383,8 +384,8 @@ class lvt_model_bist;
       cfg.cond_qual_mask[k] = x[9:8];
       for (int s = 0; s < build.num_slots; s++) begin
         cfg.cond_slot_mask[k][s] = x[4+s];
-        cfg.cond_slot_and[k][s] = x[10+s];
-        cfg.cond_cmp_mask[k][s] = x[16+4*s+:4];
+        cfg.cond_slot_and[k][s]  = x[10+s];
+        cfg.cond_cmp_mask[k][s]  = x[16+4*s+:4];
       end
     end
 
@@ -476,7 +477,7 @@ class lvt_model_bist;
     lanes.delete();
     markers.delete();
     used = (r[1:0] < lanes_per_word) ? r[1:0] : lanes_per_word;
-    g0 = (r[23:22] < lanes_per_word - 1) ? r[23:22] : lanes_per_word - 1;
+    g0   = (r[23:22] < lanes_per_word - 1) ? r[23:22] : lanes_per_word - 1;
 
     // markers
     if (r[20] && r[21]) begin
@@ -521,14 +522,14 @@ class lvt_model_bist;
       lane.field = entry_field(open_entry[s]);
       lane.occurrence = OccW'(open_occurrence[s]);
       lane.value = r[2+i];
-      lane.weight = WeightW'(entry_msb_first(open_entry[s]) ? width - 1 - open_count[s] :
-                                                             open_count[s]);
+      lane.weight =
+          WeightW'(entry_msb_first(open_entry[s]) ? width - 1 - open_count[s] : open_count[s]);
       lane.width_m1 = WeightW'(width - 1);
       lane.msb_first = entry_msb_first(open_entry[s]);
       open_count[s]++;
       if (open_count[s] == width) begin
         lane.last = 1;
-        open[s] = 0;
+        open[s]   = 0;
       end
       if (r[5+i] && r[8+i] && r[11+i]) begin
         lane.err_valid = 1;
@@ -645,7 +646,7 @@ class lvt_model_bist;
       field_generators[s] = new(seed, GenField + s);
       slots[s] = new(s, build);
     end
-    qual_generator = new(seed, GenQual);
+    qual_generator   = new(seed, GenQual);
     config_generator = new(seed, GenConfig);
     foreach (conditions[k]) conditions[k] = new(k, build);
     sequencer = new(build);

@@ -277,7 +277,7 @@ class lvt_model_slot;
   // loads it. Lanes and markers are in position order.
   function void load_field_events(const ref fe_lane_t word_lanes[$],
                                   const ref fe_marker_t word_markers[$]);
-    lanes = word_lanes;
+    lanes   = word_lanes;
     markers = word_markers;
     lane_decision.delete();
   endfunction

@@ -163,8 +163,9 @@ module lvt_model_bist_test;
         end
       end
       check($sformatf("field generator spc %0d: order and weights", build.spc), ok);
-      check($sformatf("field generator spc %0d: %0d instances, %0d errors", build.spc, instances,
-                      errors), instances > 200 && errors > 20);
+      check($sformatf(
+            "field generator spc %0d: %0d instances, %0d errors", build.spc, instances, errors),
+            instances > 200 && errors > 20);
     endfunction
 
     // CONFIGURATION DECODER
@@ -214,8 +215,9 @@ module lvt_model_bist_test;
       bist.tree_session(5, 40961);
       if (bist.tree_periods == 11 && bist.tree_words == 40961)
         activity = bist.tree_triggers + bist.tree_rearms;
-      check($sformatf("tree session spc %0d: 11 periods, %0d triggers and re-arms", build.spc,
-                      activity), activity > 0);
+      check($sformatf(
+            "tree session spc %0d: 11 periods, %0d triggers and re-arms", build.spc, activity),
+            activity > 0);
       bist.tree_session(1, 5000);
       first = bist.sig_rec;
       bist.tree_session(1, 5000);
@@ -248,9 +250,13 @@ module lvt_model_bist_test;
       bist.slot_session(cfg, 1, 3000);
       first = bist.sig_fe;
       for (int s = 0; s < build.num_slots; s++) begin
-        check($sformatf("slot session spc %0d slot %0d: %0d lanes, %0d markers", build.spc, s,
-                        bist.slot_lanes[s], bist.slot_markers[s]),
-              bist.slot_lanes[s] + bist.slot_markers[s] > 0 && first[s] != 0);
+        check($sformatf(
+              "slot session spc %0d slot %0d: %0d lanes, %0d markers",
+              build.spc,
+              s,
+              bist.slot_lanes[s],
+              bist.slot_markers[s]
+              ), bist.slot_lanes[s] + bist.slot_markers[s] > 0 && first[s] != 0);
       end
       bist.slot_session(cfg, 1, 3000);
       check($sformatf("slot session spc %0d repeats", build.spc), bist.sig_fe == first);
