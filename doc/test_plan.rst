@@ -266,8 +266,9 @@ bist_slot   three protocol sets committed before their sessions, covering UART, 
             word settings, and four SLOT sessions per set (1 word, up to 300, up to
             6,000 and up to 20,000 words) with seeds 1, ``C(0)``, all ones and random
             ones
-bist_tree   TREE sessions of 65,536, 1, 4,096 and 4,097 words, one inside the first
-            period and one inside the third
+bist_tree   one SLOT session, then TREE sessions of 65,536, 1, 4,096 and 4,097 words,
+            one inside the first period and one inside the third, with the SLOT
+            signatures read back unchanged after each of them
 bist_apb    reset values of every self-test register, RW fields with strobes and
             reserved bits, writes to RO and W1 registers ignored, unmapped addresses
             in the block answering ``pslverr_o``, START refused for lengths 0, 65,537
@@ -301,9 +302,9 @@ ran (Verilator 5.052, ``-O1``):
 ==========  ==============  ==============
 Run         Large           Small
 ==========  ==============  ==============
-bist_slot   9.8 s           1.0 s
-bist_tree   18.4 s          2.5 s
-bist_apb    23.3 s          5.4 s
+bist_slot   8.0 s           1.5 s
+bist_tree   16.7 s          3.1 s
+bist_apb    23.4 s          4.9 s
 ==========  ==============  ==============
 
 ``dv/model/test/run.sh`` builds and runs both model checks in 69 s and 167 s in two

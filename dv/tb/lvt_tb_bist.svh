@@ -354,6 +354,7 @@
                  name, data, bist.sig_rec, bist.tree_periods, bist.tree_triggers,
                  bist.tree_rearms, bist.tree_overruns, end_clock - start_clock);
         if (data != bist.sig_rec) signature_mismatch(name, "record", data, bist.sig_rec);
+        for (int s = 0; s < build.num_slots; s++) read(AddrBistSigFe0 + 12'(4 * s), data);
       end else begin
         for (int s = 0; s < build.num_slots; s++) begin
           read(AddrBistSigFe0 + 12'(4 * s), data);

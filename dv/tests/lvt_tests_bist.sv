@@ -103,9 +103,12 @@
     endtask
 
     // TREE sessions, one of the full 65,536 words and others that end
-    // inside a period
+    // inside a period. A SLOT session goes first, and its signatures must
+    // survive every TREE session.
     task bist_tree();
       int unsigned lengths[$];
+      commit_protocols(0, pick(0, 5));
+      env.run_session(0, $urandom, pick(1000, 3000));
       lengths = '{BistLenMax, 1, 4096, 4097, pick(2, 4095), pick(4098, 12287)};
       if ($test$plusargs("SHORT")) lengths = '{4097, pick(2, 4095)};
       foreach (lengths[k]) env.run_session(1, draw_seed(k), lengths[k]);
