@@ -35,6 +35,9 @@ class lvt_model_bitrec;
   // CAN hard sync
   int unsigned recessive_run;
 
+  // false starts of the last word, each holding a decision lane
+  longint false_starts[$];
+
   // I2C
   bit captured;
   bit capture_valid;
@@ -108,6 +111,7 @@ class lvt_model_bitrec;
 
     decisions.delete();
     markers.delete();
+    false_starts.delete();
     if (restarting) begin
       restarting = 0;
       restart_base = base;
@@ -206,9 +210,11 @@ class lvt_model_bitrec;
         end
       end
 
-      // CAN hard sync after nine recessive decisions
+      // CAN hard sync after nine recessive decisions, on the first falling
+      // edge in the window of the next bit. It is that bit's one sync, so a
+      // second falling edge before the decision is ignored.
       if (is_can) begin
-        if (falling && recessive_run >= 9) begin
+        if (falling && recessive_run >= 9 && !resynced && sample <= window_end) begin
           hard_sync(sample);
         end else if (!hunting && !resynced && falling && sample <= window_end) begin
           soft_resync(sample);
@@ -234,7 +240,13 @@ class lvt_model_bitrec;
               sample - idle_from >= ceil_fixed(frame_bits * cfg.period_fixed[slot]);
         end
         if (!now) idle_from = -1;
-        if (start_ok) hard_sync(sample);
+
+        // The wait ended in the high run before this edge, so a false start
+        // from it leaves later edges free of the wait.
+        if (start_ok) begin
+          idle_wait = 0;
+          hard_sync(sample);
+        end
         continue;
       end
       if (!now) idle_from = -1;
@@ -246,6 +258,7 @@ class lvt_model_bitrec;
       // leaves the floor history alone, so the next start decision is only
       // held off by the last decision actually emitted.
       if (sample == next_decision && bit_index == 0 && now) begin
+        false_starts.push_back(sample);
         hunting = 1;
         hunt_after = sample;
         continue;
