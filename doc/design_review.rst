@@ -89,14 +89,14 @@ Review of the plan
      - high
      - The in-word NCO step is written as selects among per-position
        candidates, with the wide count outside the loop.
-     - ``make synth-unit`` (bit recovery alone at the slow corner). The slot still misses 64 MHz by 0.175 ns (see the README).
+     - ``make synth-unit`` (bit recovery alone at the slow corner). Bit recovery alone still misses 64 MHz by 0.026 ns, and the slot by 0.412 ns (see the README).
    * - 10
      - A self-test with the engine disarmed never exercises triggers, holdoff
        or re-arm, and random 40-bit windows never expire in 65,536 clocks.
      - high
      - The sequencer runs armed during a session with short test settings, and
        the record MISR takes the per-word sequencer result.
-     - Not covered yet (self-test is not built).
+     - Top-level ``bist_tree`` (TREE sessions with short test configurations, signatures equal to the model's) and ``make bist-coverage`` on a sample of 2,048 faults: 7.7% against the 90% target, because 12 of the 16 test configurations keep the sequencer in state 0 (see the README).
    * - 11
      - In the small build a 16-sample minimum holdoff is 31 ns, so the
        required 16 ns cannot be set.
@@ -166,7 +166,7 @@ Second review
      - high
      - A session starts from fixed slot, tree, sequencer and pipeline state,
        and the self-test controller makes its own word valid.
-     - Not covered yet (self-test is not built). The rule is in the specification and the case in the test plan.
+     - Top-level ``bist_slot`` and ``bist_tree`` start sessions after a checked traffic run and compare the signatures with the model's, which start from the rule's fixed state.
    * - 18
      - Words arriving while the reset synchronizer still holds the block are
        lost, so the timestamp origin moves by a word between resets.
