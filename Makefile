@@ -109,11 +109,11 @@ test:
 mutants mutants-ci:
 	@$(call run_jobs,$(MUTANT_JOBS)); $(report_mutants); exit $$status
 
-# The mutant table is not in ci until a full pass over the current RTL has
-# been run (see the README's known issues).
+# In ci each unit's mutant rows start once that unit's own suite has passed.
+ci: export MUTANT_GATE := 1
 ci:
-	@start=$$(date +%s); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS)); \
-	$(report_lint); $(report_elab); $(report_test); \
+	@start=$$(date +%s); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS) $(MUTANT_JOBS)); \
+	$(report_lint); $(report_elab); $(report_test); $(report_mutants); \
 	echo "ci: $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; exit $$status
 
 test-long:

@@ -211,7 +211,8 @@ package dec_tb_pkg;
     I2C_END_STOP,
     I2C_END_PARTIAL,
     I2C_END_RATE,
-    I2C_END_RESTART
+    I2C_END_RESTART,
+    I2C_END_ADDRESS_STOP
   } i2c_end_e;
 
   class i2c_transfer;
@@ -223,6 +224,8 @@ package dec_tb_pkg;
     i2c_end_e          ending;
     int unsigned       partial_bits;
     bit          [7:0] data         [];
+    int unsigned       stop_after;  // address byte bits before a STOP
+    bit                second_stop;
 
     function void draw();
       int unsigned pick;
@@ -237,6 +240,12 @@ package dec_tb_pkg;
       ending = pick < 55 ? I2C_END_STOP : pick < 70 ? I2C_END_PARTIAL
              : pick < 80 ? I2C_END_RATE : I2C_END_RESTART;
       partial_bits = $urandom_range(1, 8);
+      // Extra draws only under the plusarg, so default runs keep their streams
+      if ($test$plusargs("i2c_address_stops") && $urandom_range(0, 2) == 0) begin
+        ending = I2C_END_ADDRESS_STOP;
+        stop_after = $urandom_range(0, 8);
+        second_stop = 1'($urandom());
+      end
       derive();
     endfunction
 
@@ -952,6 +961,10 @@ package dec_tb_pkg;
       // address
       if (transfer.ten_bit) first_byte = {5'b11110, transfer.address[9:8], transfer.read};
       else first_byte = {transfer.address[6:0], transfer.read};
+      if (transfer.ending == I2C_END_ADDRESS_STOP) begin
+        i2c_address_stop(transfer, first_byte, first, cfg);
+        return 0;
+      end
       // A repeated START may cut the address short.
       address_bits = transfer.ending == I2C_END_RESTART && transfer.partial_bits <= 6 ?
           int'(transfer.partial_bits) : 7;
@@ -1025,6 +1038,42 @@ package dec_tb_pkg;
       marker.field = I2C_STOP;
       void'(add_marker(cursor + $urandom_range(1, cfg.period), MARK_STOP, marker, 0));
       return 0;
+    endfunction
+
+    // STOP after 0 to 7 address bits or after the RW bit. It aborts while an
+    // address instance is open: a 7-bit address ends at its seventh bit, and a
+    // 10-bit one at A0 or at a RW bit of 1. A second STOP outside the transfer
+    // gives its marker without an abort.
+    function void i2c_address_stop(i2c_transfer transfer, bit [7:0] first_byte,
+                                   longint unsigned first, phase_cfg cfg);
+      fe_marker_t marker;
+      fe_lane_t   lane;
+      int         bits;
+      bits = transfer.stop_after > 7 ? 7 : int'(transfer.stop_after);
+      for (int k = 0; k < bits; k++) begin
+        if (transfer.ten_bit && k >= 5)
+          lane = i2c_lane(I2C_ADDR, first_byte[7-k], 14 - k, 9, 0, 0, 0);
+        else
+          lane = i2c_lane(
+              I2C_ADDR, first_byte[7-k], 6 - k, 6, k == 0, k == 6 && !transfer.ten_bit, 0
+          );
+        i2c_bit(first_byte[7-k], lane, cfg);
+      end
+      if (transfer.stop_after == 8) begin
+        i2c_bit(transfer.read, i2c_lane(I2C_RW, transfer.read, 0, 0, 1, 1, 0), cfg);
+      end
+      maybe_cut(first);
+      marker = '0;
+      marker.valid = 1;
+      marker.field = I2C_STOP;
+      marker.abort = (bits > 0 && bits < 7) || (transfer.ten_bit && transfer.stop_after == 7)
+          || (transfer.ten_bit && !transfer.read && transfer.stop_after == 8);
+      void'(add_marker(cursor + $urandom_range(1, cfg.period), MARK_STOP, marker, 0));
+      i2c_partial = 0;
+      if (transfer.second_stop) begin
+        marker.abort = 0;
+        void'(add_marker(cursor + $urandom_range(2, cfg.period + 2), MARK_STOP, marker, 0));
+      end
     endfunction
 
     function void build(int unsigned num_phases);

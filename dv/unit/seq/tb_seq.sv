@@ -656,6 +656,34 @@ module tb_seq;
         "passed timeout never fires in the after window");
   endtask
 
+  // Timer 0 is bound to state 1, so neither its timeout nor its windows may
+  // satisfy a branch of state 0
+  task automatic directed_foreign_timer();
+    cfg_t  cfg;
+    word_t words[$];
+    bit    early_trigger;
+    cfg = new();
+    cfg.clear();
+    cfg.set_branch(0, 0, BR_TIMEOUT, 0, ACT_TRIGGER);
+    cfg.set_branch(0, 1, BR_COND, 0, ACT_TRIGGER, 0, WIN_WITHIN, 0);
+    cfg.set_branch(0, 2, BR_COND, 2, ACT_TRIGGER, 0, WIN_AFTER, 0);
+    cfg.set_branch(0, 3, BR_COND, 1, ACT_TRIGGER);
+    cfg.timer[0].state  = 1;
+    cfg.timer[0].length = TimeW'(SPC + 3);
+    for (int i = 0; i < 6; i++) words.push_back(quiet_word());
+    words[0].fire[0][2] = 1;
+    words[1].fire[0][1] = 1;
+    words[3].fire[2][4] = 1;
+    words[5].fire[1][6] = 1;
+    run_words(cfg, words);
+    early_trigger = 0;
+    for (int i = 0; i < 5 && i < observed.size(); i++) early_trigger |= observed[i].trigger;
+    expect_that(
+        observed.size() == 6 && !early_trigger && observed[5].trigger && observed[5].trig_pos == 6
+                && observed[5].trig_state == 0 && observed[5].trig_source == 1,
+        "timer bound to another state satisfies no branch");
+  endtask
+
   // SLOT CONTROLLER CASES
 
   // Slots in the mask are referenced by condition 0, and slot 0 is switched off by its protocol
@@ -874,6 +902,7 @@ module tb_seq;
     directed_min_holdoff();
     directed_wide();
     directed_passed_timeout();
+    directed_foreign_timer();
     directed_slots();
     $display("directed cases: %0d failed, %0d mismatches so far", directed_failures, errors);
 

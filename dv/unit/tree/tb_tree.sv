@@ -585,6 +585,33 @@ module tb_tree
     expect_later(3, '{ide[1], ide[3]}, '{0, 0}, '{CAN_ID, CAN_ID});
   endfunction
 
+  // Standard identifiers on the bounds of range comparators, so the value
+  // equals A or B in its 11 bits.
+  function automatic void test_can_range_bounds();
+    config_t cfg = new();
+    stream_t st = new();
+    int unsigned t = 1;
+    int unsigned ide[3];
+    int unsigned id0[3];
+    cfg.cmp[0][0] = make_cmp(CMP_IN_RANGE, CAN_ID, 1'b1, 0, 32'h100, 32'h123);
+    cfg.cmp[0][1] = make_cmp(CMP_OUT_RANGE, CAN_ID, 1'b1, 0, 32'h000, 32'h122);
+    cfg.cmp[0][2] = make_cmp(CMP_IN_RANGE, CAN_ID, 1'b1, 0, 32'h123, 32'h123);
+    cfg.cmp[0][3] = make_cmp(CMP_OUT_RANGE, CAN_ID, 1'b1, 0, 32'h000, 32'h123);
+    one_leaf_conditions(cfg, 0);
+
+    can_frame(st, 0, t, 29'h123 << 18, 1'b0, 1'b0, ide[0], id0[0]);
+    t = id0[0] + 4 * Gap;
+    can_frame(st, 0, t, 29'h124 << 18, 1'b0, 1'b0, ide[1], id0[1]);
+    t = id0[1] + 4 * Gap;
+    can_frame(st, 0, t, 29'h100 << 18, 1'b0, 1'b0, ide[2], id0[2]);
+
+    queue_stream(st, cfg);
+    expect_later(0, '{ide[0], ide[2]}, '{0, 0}, '{CAN_ID, CAN_ID});
+    expect_later(1, '{ide[0], ide[1]}, '{0, 0}, '{CAN_ID, CAN_ID});
+    expect_later(2, '{ide[0]}, '{0}, '{CAN_ID});
+    expect_later(3, '{ide[1]}, '{0}, '{CAN_ID});
+  endfunction
+
   // Places an address of 7 bits (ten_bit 0) or 10 bits after a START or
   // repeated START at t. Returns the time after the last lane and the times of
   // the fifth address bit, A8 and A0. A count below 7 cuts the address there.
@@ -783,6 +810,7 @@ module tb_tree
       "abort": test_abort();
       "range_early": test_range_early();
       "can_format": test_can_format();
+      "can_range_bounds": test_can_range_bounds();
       "i2c_format": test_i2c_format();
       "multi_byte": test_multi_byte();
       "random": test_random(num_words);
