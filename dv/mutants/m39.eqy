@@ -15,8 +15,10 @@ nodefault
 gold-match *_q
 gold-match *_o
 gold-match *_i
+gold-nomatch *last_q*
+gold-nomatch *state_q*
 
 [strategy sby]
 use sby
-depth 2
+depth 4
 engine smtbmc bitwuzla

@@ -846,6 +846,7 @@ package dec_tb_pkg;
       fe_lane_t              lane;
       fe_marker_t            none;
       longint unsigned       first;
+      longint unsigned       break_end;
       bit              [7:0] pid;
       bit              [7:0] sync;
       bit              [8:0] sum;
@@ -868,7 +869,12 @@ package dec_tb_pkg;
       events[events.size()-1].starts_frame = 0;
       for (int k = 0; k < 9; k++)
       void'(add_decision(cursor + bit_gap(cfg.period), 0, 0, lane, none));
-      first = add_marker(cursor + $urandom_range(1, 4 * cfg.period), MARK_BREAK_END, start, 1);
+      break_end = cursor + $urandom_range(1, 4 * cfg.period);
+      // +lin_idle_markers puts an idle marker, which LIN ignores, ahead of some break ends
+      if ($test$plusargs("lin_idle_markers") && $urandom_range(0, 1) == 0) begin
+        void'(add_marker(break_end, MARK_IDLE, none, 0));
+      end
+      first = add_marker(break_end, MARK_BREAK_END, start, 1);
 
       sync  = frame.bad_sync ? 8'h55 ^ (8'h1 << $urandom_range(0, 7)) : 8'h55;
       lin_byte(sync, LIN_SYNC, 0, 1, frame.stop_low[0], frame.bad_sync ? LIN_SYNC_ERR : FIELD_NONE,
