@@ -28,7 +28,7 @@ NEW="$new" AT="$at" awk 'NR == ENVIRON["AT"] { print ENVIRON["NEW"]; next } { pr
   "$dir/gate/$file" >"$dir/gate/$file.mutant" && mv "$dir/gate/$file.mutant" "$dir/gate/$file"
 
 cp "dv/mutants/$id.eqy" "$dir/"
-(cd "$dir" && eqy -f "$id.eqy" -j 1 >eqy.log 2>&1)
+(cd "$dir" && eqy -f "$id.eqy" -j "${JOBS:-1}" >eqy.log 2>&1)
 status=$?
 tail -n 3 "$dir/eqy.log"
 [ $status -eq 0 ] && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"

@@ -4,6 +4,7 @@ set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
+proved=dv/mutants/proved.tsv
 out=build/mutants
 limit=${TIME_LIMIT:-1800}
 
@@ -120,7 +121,7 @@ mutant() {
 # A survivor that is not waived fails, and so does any row that could not be
 # judged. A row whose line is gone is listed and counted but does not fail.
 report() {
-  local selected=$rows killed=0 survived=0 waived_count=0 gone=0 other=0 failing=0
+  local selected=$rows killed=0 survived=0 waived_count=0 proved_count=0 gone=0 other=0 failing=0
   if [ $# -gt 0 ]; then
     selected=$(printf '%s\n' "$rows" | awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")')
   fi
@@ -138,6 +139,9 @@ report() {
         if [ -f "$waived" ] && cut -f1 "$waived" | grep -qx "$id"; then
           result="survived (waived)"
           waived_count=$((waived_count + 1))
+        elif [ -f "$proved" ] && cut -f1 "$proved" | grep -qx "$id"; then
+          result="survived (proved equivalent)"
+          proved_count=$((proved_count + 1))
         else
           survived=$((survived + 1))
           failing=$((failing + 1))
@@ -153,8 +157,15 @@ report() {
     esac
     printf '%-4s %-10s %-26s %-17s %s\n' "$id" "$unit" "$file:$line" "$operator" "$result"
   done <<<"$selected"
-  echo "mutants: $killed killed, $survived survived, $waived_count waived, $gone line gone, $other not judged"
+  echo "mutants: $killed killed, $survived survived, $waived_count waived, $proved_count proved equivalent, $gone line gone, $other not judged"
+  cpu_time
   [ "$failing" -eq 0 ]
+}
+
+# CPU time of the mutant jobs, user plus system, from the .time files of make
+cpu_time() {
+  cat "$out"/*.time 2>/dev/null | awk '{ cpu += $2 + $3; n++ }
+    END { if (n) printf "mutant jobs: %d, %.0f s CPU (user + system)\n", n, cpu }'
 }
 
 mkdir -p "$out"
