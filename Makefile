@@ -106,8 +106,13 @@ elab:
 test:
 	@$(call run_jobs,$(TEST_JOBS)); $(report_test); exit $$status
 
-mutants mutants-ci:
+mutants:
 	@$(call run_jobs,$(MUTANT_JOBS)); $(report_mutants); exit $$status
+
+# The mutant share of ci alone, with the unit suites that its rows wait for
+mutants-ci: export MUTANT_GATE := 1
+mutants-ci:
+	@$(call run_jobs,$(MUTANT_SUITES) $(MUTANT_JOBS)); $(report_mutants); exit $$status
 
 # In ci each unit's mutant rows start once that unit's own suite has passed.
 ci: export MUTANT_GATE := 1

@@ -1,20 +1,17 @@
 [gold]
-read_slang -D SYNTHESIS --ignore-assertions -I gold/rtl gold/rtl/lvt_pkg.sv gold/rtl/lvt_bitrec_line.sv gold/rtl/lvt_bitrec_nco.sv gold/rtl/lvt_bitrec_spi.sv gold/rtl/lvt_bitrec_i2c.sv gold/rtl/lvt_bitrec.sv --top lvt_bitrec -G SPC=8 -G DECISION_LANES=2
+read_slang -D SYNTHESIS --ignore-assertions --blackboxed-module lvt_bitrec_line --blackboxed-module lvt_bitrec_nco --blackboxed-module lvt_bitrec_spi --blackboxed-module lvt_bitrec_i2c -I gold/rtl gold/rtl/lvt_pkg.sv gold/rtl/lvt_bitrec_line.sv gold/rtl/lvt_bitrec_nco.sv gold/rtl/lvt_bitrec_spi.sv gold/rtl/lvt_bitrec_i2c.sv gold/rtl/lvt_bitrec.sv --top lvt_bitrec -G SPC=8 -G DECISION_LANES=2
 prep -flatten -top lvt_bitrec
 memory_map
 opt_clean
 
 [gate]
-read_slang -D SYNTHESIS --ignore-assertions -I gate/rtl gate/rtl/lvt_pkg.sv gate/rtl/lvt_bitrec_line.sv gate/rtl/lvt_bitrec_nco.sv gate/rtl/lvt_bitrec_spi.sv gate/rtl/lvt_bitrec_i2c.sv gate/rtl/lvt_bitrec.sv --top lvt_bitrec -G SPC=8 -G DECISION_LANES=2
+read_slang -D SYNTHESIS --ignore-assertions --blackboxed-module lvt_bitrec_line --blackboxed-module lvt_bitrec_nco --blackboxed-module lvt_bitrec_spi --blackboxed-module lvt_bitrec_i2c -I gate/rtl gate/rtl/lvt_pkg.sv gate/rtl/lvt_bitrec_line.sv gate/rtl/lvt_bitrec_nco.sv gate/rtl/lvt_bitrec_spi.sv gate/rtl/lvt_bitrec_i2c.sv gate/rtl/lvt_bitrec.sv --top lvt_bitrec -G SPC=8 -G DECISION_LANES=2
 prep -flatten -top lvt_bitrec
 memory_map
 opt_clean
 
 [match *]
-nodefault
-gold-match *_q
-gold-match *_o
-gold-match *_i
+gold-match *
 
 [strategy sat]
 use sat

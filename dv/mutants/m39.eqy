@@ -12,11 +12,11 @@ opt_clean
 
 [match *]
 nodefault
+gold-nomatch *last_q*
+gold-nomatch *state_q*
 gold-match *_q
 gold-match *_o
 gold-match *_i
-gold-nomatch *last_q*
-gold-nomatch *state_q*
 
 [strategy sby]
 use sby

@@ -28,6 +28,7 @@ $(foreach row,$(MUTANT_SELECTED),\
   $(eval build/mutants/base-$(call mutant_field,2,$(row)).result: \
     $(LOGS)/$(call mutant_field,3,$(row)).status))
 endif
+MUTANT_SUITES := $(sort $(foreach row,$(MUTANT_SELECTED),$(LOGS)/$(call mutant_field,3,$(row)).status))
 mutant_gate = [ "$(MUTANT_GATE)" != 1 ] || [ "$$(cat $(LOGS)/$(MUTANT_SUITE_$(1)).status 2>/dev/null)" = 0 ]
 
 build/mutants/base-%.result:

@@ -158,13 +158,19 @@ report() {
     printf '%-4s %-10s %-26s %-17s %s\n' "$id" "$unit" "$file:$line" "$operator" "$result"
   done <<<"$selected"
   echo "mutants: $killed killed, $survived survived, $waived_count waived, $proved_count proved equivalent, $gone line gone, $other not judged"
-  cpu_time
+  cpu_time "$selected"
   [ "$failing" -eq 0 ]
 }
 
-# CPU time of the mutant jobs, user plus system, from the .time files of make
+# CPU time of the selected rows and their baselines, user plus system, from
+# the .time files that make writes
 cpu_time() {
-  cat "$out"/*.time 2>/dev/null | awk '{ cpu += $2 + $3; n++ }
+  local id test files=""
+  while IFS=$'\t' read -r id _ _ _ _ _ _ _ test; do
+    files="$files $out/$id.time $out/base-$(test_hash "$test").time"
+  done <<<"$1"
+  # shellcheck disable=SC2086
+  printf '%s\n' $files | sort -u | xargs cat 2>/dev/null | awk '{ cpu += $2 + $3; n++ }
     END { if (n) printf "mutant jobs: %d, %.0f s CPU (user + system)\n", n, cpu }'
 }
 

@@ -1,31 +1,35 @@
 # Mutant results
 
 Every row of `mutants.tsv` is a one-line fault with the test that must catch
-it. `make mutants` runs the table and `make ci` runs it after the tests, in
-the same job budget. The tests of a row and its baseline run on a copy of the
-committed tree under `build/mutants`, never on `rtl/`.
+it. `make mutants` runs the table on its own, and `make ci` runs each unit's
+rows once that unit's own suite has passed, in the same job budget. The tests
+of a row and its baseline run on a copy of the committed tree under
+`build/mutants`, never on `rtl/`.
 
 - Each distinct test first runs once on an unmutated copy (the baseline). A
-  row whose baseline fails is not judged.
+  row whose baseline fails is not judged. In `make ci` the baseline of a test
+  also waits for the unit suite of its testbench and fails when that suite
+  fails.
 - The row's old text is looked up in the copy, and the match nearest to the
   recorded line is replaced by the new text. Both builds must still parse with
   slang.
-- The C++ of every Verilator build in a copy is compiled at -O0, and the
-  builds share a ccache in `build/ccache`, so a copy recompiles only the files
-  that its change touches.
-- Each test runs with a time limit of 1800 s (`TIME_LIMIT`). The baseline of
-  `dv/unit/dec/run.sh` ran past 600 s on a loaded machine, most of it in the
-  constraint solver that `randomize()` calls.
+- Every row runs one short unit test through `unit.sh`, which compiles one
+  unit testbench of `dv/unit` for one build without C++ optimization and runs
+  it with the row's plusargs. A comma list in `+test=` runs the tests in turn.
+  The Verilator builds of all copies share the ccache in `build/ccache`, so a
+  copy recompiles only the files that its change touches.
+- Each test runs with a time limit of 1800 s (`TIME_LIMIT`).
 
 | result | meaning | CI |
 | --- | --- | --- |
-| killed | the test fails on the copy | passes |
+| killed | the test fails on the copy (a mismatch, an assertion or the testbench watchdog) | passes |
 | survived (waived) | listed in `waived.tsv` with its reason, at most two rows | passes |
+| survived (proved equivalent) | listed in `proved.tsv` after an eqy proof | passes |
 | line gone | the old text is no longer in the file | listed and counted, does not fail |
 | survived | the test passes on the copy | fails |
 | build error, time-out, not run | the row could not be judged | fails |
 
-A row that no longer builds or whose line is gone leaves the table by hand,
+The table only grows. A row whose line is gone stays in it with that result,
 and a replacement is drawn as below.
 
 ## Drawing rows
@@ -36,73 +40,163 @@ ids.
 
 - `bash dv/mutants/draw.sh` tops the table up to `CONTROL` control rows and
   `DATA` data rows (15 each) across all units.
-- `bash dv/mutants/draw.sh rtl/lvt_seq.sv` draws only from the named files.
-  Without counts it adds the rows that the table lacks of each class, so after
-  the row of a gone line is deleted it draws one replacement of the same
-  class from the sequencer.
 - `ADD_CONTROL=1 ADD_DATA=1 bash dv/mutants/draw.sh rtl/lvt_dec_can.sv` adds
-  the given number of rows from the named files, for example for a new unit.
+  the given number of rows from the named files, for example for a new unit or
+  to replace a row whose line is gone.
 
-A new row's test is its unit's default. When that script does not compile the
-file, the row takes a unit script under `dv/unit` that names it, and failing
-that the top-level list in `top.list`. After a draw, the new rows are
-committed before they are run.
+After a draw the new rows get a `unit.sh` command and are committed before
+they are run.
 
-## Run on the drawn commit
+## Current table
 
-The first run was on commit 87c1a6e, with each row's test running both builds. Every baseline passed on the unmutated copy.
+The table has 53 rows. Rows m31 to m53 were drawn on commit 708e398: seven
+replace rows whose lines are gone (m31 and m32 for m08 and m18 in
+`lvt_cmp.sv`, m33 for m28 in `lvt_cond.sv`, m34 and m35 for m09 and m10 in
+`lvt_seq.sv`, m36 for m19 in `lvt_bitrec_nco.sv`, m37 for m25 in
+`lvt_bitrec.sv`), and sixteen give one control and one data row to each unit
+file added since the first draw (`lvt_bitrec_i2c`, `lvt_bitrec_line`,
+`lvt_dec_can`, `lvt_dec_lin`, `lvt_dec_i2c`, `lvt_seq_slot_ctrl`,
+`lvt_seq_first`, `lvt_seq_table`). Of the rows once reported lost, m03, m04,
+m21, m22, m23 and m24 only moved and still apply.
 
-| id | unit | result | test |
-| --- | --- | --- | --- |
-| m01 | front | killed | `dv/unit/front/run.sh` |
-| m02 | front | killed | `dv/unit/front/run.sh` |
-| m03 | bitrec | killed | `dv/unit/bitrec/run.sh` |
-| m04 | bitrec | killed | `dv/unit/bitrec/run.sh` |
-| m05 | decoders | killed | `dv/unit/dec/run.sh` |
-| m06 | decoders | killed | `dv/unit/dec/run.sh` |
-| m07 | tree | killed | `dv/unit/tree/run.sh` |
-| m08 | tree | killed | `dv/unit/tree/run.sh` |
-| m09 | seq | killed | `dv/unit/seq/run.sh` |
-| m10 | seq | survived, then killed by the new `directed_passed_timeout` on the drawn commit; line gone after the sequencer rewrite | `dv/unit/seq/run.sh` |
-| m11 | stamp_regs | killed | `dv/unit/regs/run.sh` |
-| m12 | stamp_regs | killed | `dv/unit/regs/run.sh` |
-| m13 | decoders | killed | `dv/unit/dec/run.sh` |
-| m14 | decoders | killed | `dv/unit/dec/run.sh` |
-| m15 | decoders | killed | `dv/unit/dec/run.sh` |
-| m16 | decoders | killed | `dv/unit/dec/run.sh` |
-| m17 | decoders | killed | `dv/unit/dec/run.sh` |
-| m18 | tree | killed | `dv/unit/tree/run.sh` |
-| m19 | bitrec | survived, then killed by the new `reset_idle` | `dv/unit/bitrec/run.sh` |
-| m20 | tree | killed | `dv/unit/tree/run.sh` |
-| m21 | bitrec | killed | `dv/unit/bitrec/run.sh` |
-| m22 | bitrec | killed | `dv/unit/bitrec/run.sh` |
-| m23 | bitrec | killed | `dv/unit/bitrec/run.sh` |
-| m24 | seq | survived (waived) | `dv/unit/seq/run.sh` |
-| m25 | bitrec | killed | `dv/unit/bitrec/run.sh` |
-| m26 | stamp_regs | killed | `dv/unit/regs/run.sh` |
-| m27 | tree | killed | `dv/unit/tree/run.sh` |
-| m28 | tree | killed | `dv/unit/tree/run.sh` |
-| m29 | stamp_regs | killed | `dv/unit/regs/run.sh` |
-| m30 | stamp_regs | killed | `dv/unit/regs/run.sh` |
+Row tests by testbench:
 
-27 killed, 3 survived (one waived), 0 other.
+| testbench | rows | command |
+| --- | --- | --- |
+| front | m01, m02 | `unit.sh front large -GCLOCKS=5000` |
+| bitrec | m03, m04, m19, m21 to m23, m25, m36, m37, m40, m41 | `unit.sh bitrec large` with the ten short tests (`boundary`, `period8`, `can_error`, `can_boundary`, `lin`, `uart_restart`, `spi_random`, `spi_fast`, `sjw_clamp`, `reset_idle`) |
+| dec | m05, m06, m13 to m17, m38, m39, m44 to m47 | `unit.sh dec large +phases=40 +transfers=300 +i2c_address_stops +lin_idle_markers` |
+| can | m42, m43 | `unit.sh can large +frames=200` |
+| tree | m07, m08, m18, m20, m27, m28, m31 to m33 | `unit.sh tree large` with `random` (2,000 words) and the eight directed tests |
+| seq | m09, m10, m24, m34, m35, m48 to m53 | `unit.sh seq large +configs=10 +words=300` |
+| regs | m11, m12, m26, m29, m30 | `unit.sh regs large` |
 
-## Survivors
+## Run on the current commit
 
-- m10 (`lvt_seq.sv`, `timer_passed_d` with `&&`). The passed flag never sets, so after a timer's deadline word `timer_here_q` stays high with `timer_pos_q` at 0. Within and after windows come out the same as before, but `timer_timeout` is asserted again at position 0 of every later word. The sequencer testbench never reaches a state where the timeout was not taken in its own word. Two cases show the bug: a timeout branch on timer 0 qualified by "after timer 1" (large build), which must never fire once timer 0 has passed, and a deadline that falls after the overrun point of an overrun word. A directed test of either case belongs in `dv/unit/seq`.
-- m19 (`lvt_bitrec_nco.sv`, `run_q` reset to 1). Bitrec leaves reset in the search mode with no bits left instead of hunting. Every test in `dv/unit/bitrec` commits a configuration before traffic, and after a mid-run reset the epoch is no longer 0, so a restart always clears `run_q` before it can show. Reset must leave the slot hunting, so the missing test is reset followed by enabled UART words on an idle line with epoch 0, which must give no decision. A throwaway probe of that case gave 16 decisions in 40 words with m19 and none without it. At the top level the slot stays disabled until the first commit, so the fault is not visible there.
-- m24 (`lvt_seq.sv`, `loop_src_timer` default 1) is equivalent and waived in `waived.tsv`. We ran `m24.eqy` in a folder holding `gold/rtl` (rtl at the commit) and `gate/rtl` (the same with m24 applied), and its `trig_source_o` and `trig_field_o` partitions were proved by k-induction. The file sets the small build, and the same proof passed with the large build's parameters. No other register reads `loop_src_timer`.
+The second pass ran `make mutants JOBS=2` on commit 644b82b, after the new
+tests, with every baseline passing on its unmutated copy.
+
+| id | file | class | operator | result |
+| --- | --- | --- | --- | --- |
+| m01 | `lvt_qualifier.sv` | control | or_to_and | killed |
+| m02 | `lvt_qualifier.sv` | control | invert_condition | killed |
+| m03 | `lvt_bitrec_nco.sv` | data | one_to_zero | killed |
+| m04 | `lvt_bitrec_nco.sv` | data | one_to_zero | killed |
+| m05 | `lvt_dec_sync.sv` | control | invert_condition | killed |
+| m06 | `lvt_dec_sync.sv` | control | invert_condition | killed |
+| m07 | `lvt_cmp.sv` | control | invert_condition | killed |
+| m08 | `lvt_cmp.sv` | data | and_to_or | line gone |
+| m09 | `lvt_seq.sv` | control | zero_to_one | line gone |
+| m10 | `lvt_seq.sv` | data | lor_to_land | line gone |
+| m11 | `lvt_regs_check.sv` | data | zero_to_one | killed |
+| m12 | `lvt_regs_check.sv` | control | invert_condition | killed |
+| m13 | `lvt_dec_lin.sv` | control | eq_to_ne | killed |
+| m14 | `lvt_dec_i2c.sv` | data | eq_to_ne | killed |
+| m15 | `lvt_dec_lin.sv` | control | one_to_zero | killed |
+| m16 | `lvt_dec_lin.sv` | control | invert_condition | killed |
+| m17 | `lvt_dec_lin.sv` | control | invert_condition | killed |
+| m18 | `lvt_cmp.sv` | control | lor_to_land | line gone |
+| m19 | `lvt_bitrec_nco.sv` | data | zero_to_one | line gone |
+| m20 | `lvt_cmp.sv` | control | land_to_lor | killed |
+| m21 | `lvt_bitrec_nco.sv` | data | and_to_or | killed |
+| m22 | `lvt_bitrec_nco.sv` | data | and_to_or | killed |
+| m23 | `lvt_bitrec.sv` | control | invert_condition | killed |
+| m24 | `lvt_seq.sv` | data | zero_to_one | killed |
+| m25 | `lvt_bitrec.sv` | control | land_to_lor | line gone |
+| m26 | `lvt_regs.sv` | data | one_to_zero | killed |
+| m27 | `lvt_cmp.sv` | data | lor_to_land | killed |
+| m28 | `lvt_cond.sv` | data | land_to_lor | line gone |
+| m29 | `lvt_regs.sv` | data | zero_to_one | killed |
+| m30 | `lvt_regs_cfg.sv` | data | zero_to_one | killed |
+| m31 | `lvt_cmp.sv` | control | one_to_zero | killed |
+| m32 | `lvt_cmp.sv` | data | eq_to_ne | killed |
+| m33 | `lvt_cond.sv` | data | zero_to_one | killed |
+| m34 | `lvt_seq.sv` | control | eq_to_ne | killed |
+| m35 | `lvt_seq.sv` | data | zero_to_one | killed |
+| m36 | `lvt_bitrec_nco.sv` | data | zero_to_one | survived (waived) |
+| m37 | `lvt_bitrec.sv` | control | invert_condition | survived |
+| m38 | `lvt_bitrec_i2c.sv` | control | or_to_and | killed |
+| m39 | `lvt_bitrec_i2c.sv` | data | and_to_or | survived (waived) |
+| m40 | `lvt_bitrec_line.sv` | control | invert_condition | killed |
+| m41 | `lvt_bitrec_line.sv` | data | or_to_and | killed |
+| m42 | `lvt_dec_can.sv` | control | one_to_zero | killed |
+| m43 | `lvt_dec_can.sv` | data | one_to_zero | killed |
+| m44 | `lvt_dec_lin.sv` | control | eq_to_ne | killed |
+| m45 | `lvt_dec_lin.sv` | data | index_down | killed |
+| m46 | `lvt_dec_i2c.sv` | data | zero_to_one | killed |
+| m47 | `lvt_dec_i2c.sv` | control | land_to_lor | killed |
+| m48 | `lvt_seq_slot_ctrl.sv` | control | eq_to_ne | killed |
+| m49 | `lvt_seq_slot_ctrl.sv` | data | one_to_zero | killed |
+| m50 | `lvt_seq_first.sv` | control | and_to_or | killed |
+| m51 | `lvt_seq_first.sv` | data | eq_to_ne | killed |
+| m52 | `lvt_seq_table.sv` | control | and_to_or | killed |
+| m53 | `lvt_seq_table.sv` | data | eq_to_ne | killed |
+
+43 killed, 1 survived (m37, see below), 2 waived (m36, m39), 7 line gone
+(m08, m09, m10, m18, m19, m25, m28), 0 not judged.
+
+## Survivors and new tests
+
+The first pass over the grown table (commit 17f511c) left nine rows alive.
+Each got a test or a reason:
+
+- m14 (`lvt_dec_i2c.sv`, `first` of a 7-bit address bit inverted). Ten decoder
+  phases at seed 1 held no I2C phase. The row now runs 40 phases, which kill
+  it.
+- m31 (`lvt_cmp.sv`, the low bits of the high bound of a standard CAN
+  identifier filled with 0). New tree test `can_range_bounds`: in-range and
+  out-of-range comparators on standard identifiers equal to A or B.
+- m46 and m47 (`lvt_dec_i2c.sv`, the abort flag of a STOP outside a transfer
+  and after the RW bit of a 7-bit write). The decoder generator never stopped
+  inside the address byte. Under `+i2c_address_stops` some transfers stop after
+  0 to 7 address bits or after the RW bit, sometimes followed by a second STOP,
+  and the expected abort follows the specification (open while an `I2C_ADDR`
+  instance has started and not ended).
+- m45 (`lvt_dec_lin.sv`, a lone LIN marker left in marker slot 1). Under
+  `+lin_idle_markers` an idle marker, which LIN ignores, comes ahead of some
+  break ends, so the break end arrives in slot 1. The specification puts
+  markers in position order from marker 0, and the decoder's own
+  `MarkerOrder_A` assertion stops the run.
+- m50 (`lvt_seq_first.sv`, a timer taken as bound to every state). New
+  sequencer case `directed_foreign_timer`: timer 0 bound to state 1, and
+  state 0 with a timeout branch, a within and an after window on it, none of
+  which may be taken.
+- m36 (`lvt_bitrec_nco.sv`, reset value of `from_word_q`) is waived: the value
+  is never read (reason in `waived.tsv`).
+- m37 (`lvt_bitrec.sv`, `since_last_q` counted on bubbles). The register only
+  feeds the `SpacedAcrossWords` assertion, so with assertions ignored the line
+  has no load. PROOF_M37
+- m39 (`lvt_bitrec_i2c.sv`, SCL fall taken at every low sample) is waived. It
+  is equivalent while the edge bitmap follows the levels, which no unit test
+  can break without driving edges that the edge locator never gives. An eqy
+  run with the wrapper `m39_lines.sv` failed, because eqy cuts its partitions
+  at `state_q` and at the wrapper's last-sample registers.
+
+Rows m24, m10 and m19 were the survivors of the first draw. m24 is now killed
+by the sequencer test (the waiver and its eqy file were removed), and the
+lines of m10 and m19 are gone.
 
 ## Run in CI
 
-The table has not yet been run to the end on the current commit.
+`make ci` now lists the mutant rows after the suites. With `MUTANT_GATE=1`,
+which `ci` and `mutants-ci` set, each baseline waits for the status of the
+unit suite whose testbench its rows use, so a unit's rows start as soon as its
+own suite has passed and never run when it fails. `make mutants-ci` runs only
+that share with the suites it needs. The report prints the CPU time of the
+selected rows and baselines.
 
-- `make mutants MUTANT=m30` on its own: baseline passed, m30 killed, with
-  `BUILDS=large bash dv/unit/regs/run.sh`.
-- In a `make ci` run that was stopped after 24 minutes, the tree baseline
-  (`BUILDS=large`) passed, and the decoder baseline ran into the time limit,
-  then 600 s, so rows m05, m06 and m13 to m17 were not judged. The other
-  rows had not started.
+| run | jobs | wall | CPU (user + system) |
+| --- | --- | --- | --- |
+| `make mutants`, whole table, commit 644b82b | 2 | 1,201 s | 1,319 s |
+| `make mutants`, first pass, commit 17f511c | 2 | 1,838 s | 1,902 s |
 
-The tree and register rows now run only the large build. Their kills with
-one build have not been confirmed.
+- Both runs shared the machine with other work at a load average of 15 to 20
+  on 8 cores, which is why the wall time is close to the CPU time at two
+  jobs. The ccache held the unmutated unit builds from earlier runs.
+- The share was not run at the default job count (`nproc`, 8 here), because
+  runs on this machine are held to two jobs. Its longest chain is one fresh
+  unit compile for the baseline and one row (about 150 s each for the bit
+  recovery and sequencer testbenches), so we expect roughly 5 minutes there.
+- A whole `make ci` with two jobs was not run. The mutant share adds about
+  1,300 to 1,900 s of CPU to it, which is 11 to 16 minutes of wall time on two
+  free cores.
