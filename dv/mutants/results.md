@@ -114,7 +114,7 @@ tests, with every baseline passing on its unmutated copy.
 | m34 | `lvt_seq.sv` | control | eq_to_ne | killed |
 | m35 | `lvt_seq.sv` | data | zero_to_one | killed |
 | m36 | `lvt_bitrec_nco.sv` | data | zero_to_one | survived (waived) |
-| m37 | `lvt_bitrec.sv` | control | invert_condition | survived |
+| m37 | `lvt_bitrec.sv` | control | invert_condition | survived (proved equivalent) |
 | m38 | `lvt_bitrec_i2c.sv` | control | or_to_and | killed |
 | m39 | `lvt_bitrec_i2c.sv` | data | and_to_or | survived (waived) |
 | m40 | `lvt_bitrec_line.sv` | control | invert_condition | killed |
@@ -132,8 +132,9 @@ tests, with every baseline passing on its unmutated copy.
 | m52 | `lvt_seq_table.sv` | control | and_to_or | killed |
 | m53 | `lvt_seq_table.sv` | data | eq_to_ne | killed |
 
-43 killed, 1 survived (m37, see below), 2 waived (m36, m39), 7 line gone
-(m08, m09, m10, m18, m19, m25, m28), 0 not judged.
+43 killed, 1 proved equivalent (m37), 2 waived (m36, m39), 7 line gone
+(m08, m09, m10, m18, m19, m25, m28), 0 not judged. `bash dv/mutants/run.sh report` on commit ae49abe, with
+`proved.tsv` in place, gives these counts.
 
 ## Survivors and new tests
 
@@ -165,12 +166,15 @@ Each got a test or a reason:
   is never read (reason in `waived.tsv`).
 - m37 (`lvt_bitrec.sv`, `since_last_q` counted on bubbles). The register only
   feeds the `SpacedAcrossWords` assertion, so with assertions ignored the line
-  has no load. PROOF_M37
+  has no load. `bash dv/mutants/prove.sh m37` runs `m37.eqy` on the committed
+  RTL and the mutant, with the small build's parameters, the four bit recovery
+  sub-units boxed and every net matched by name, and eqy proved the designs
+  equivalent in 12 s. The row is listed in `proved.tsv`.
 - m39 (`lvt_bitrec_i2c.sv`, SCL fall taken at every low sample) is waived. It
-  is equivalent while the edge bitmap follows the levels, which no unit test
-  can break without driving edges that the edge locator never gives. An eqy
-  run with the wrapper `m39_lines.sv` failed, because eqy cuts its partitions
-  at `state_q` and at the wrapper's last-sample registers.
+  is equivalent while the edge bitmap follows the levels, and a unit test
+  could only show it with edges that the edge locator never gives. An eqy run
+  on the sampler with edges derived from the levels failed in its base case,
+  because eqy starts each partition from any state rather than from reset.
 
 Rows m24, m10 and m19 were the survivors of the first draw. m24 is now killed
 by the sequencer test (the waiver and its eqy file were removed), and the
@@ -183,7 +187,9 @@ which `ci` and `mutants-ci` set, each baseline waits for the status of the
 unit suite whose testbench its rows use, so a unit's rows start as soon as its
 own suite has passed and never run when it fails. `make mutants-ci` runs only
 that share with the suites it needs. The report prints the CPU time of the
-selected rows and baselines.
+selected rows and baselines. `make mutants-ci JOBS=2 MUTANT="m42 m43"` ran
+the CAN suite (8 of 8 passed), then the baseline and both rows (killed), in
+67 s.
 
 | run | jobs | wall | CPU (user + system) |
 | --- | --- | --- | --- |
