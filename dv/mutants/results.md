@@ -133,8 +133,8 @@ tests, with every baseline passing on its unmutated copy.
 | m53 | `lvt_seq_table.sv` | data | eq_to_ne | killed |
 
 43 killed, 1 proved equivalent (m37), 2 waived (m36, m39), 7 line gone
-(m08, m09, m10, m18, m19, m25, m28), 0 not judged. `bash dv/mutants/run.sh report` on commit ae49abe, with
-`proved.tsv` in place, gives these counts.
+(m08, m09, m10, m18, m19, m25, m28), 0 not judged. A third pass on commit 9f9231b, with `proved.tsv` in place and
+an empty ccache, gave the same result for every row.
 
 ## Survivors and new tests
 
@@ -193,16 +193,18 @@ the CAN suite (8 of 8 passed), then the baseline and both rows (killed), in
 
 | run | jobs | wall | CPU (user + system) |
 | --- | --- | --- | --- |
+| `make mutants`, whole table, commit 9f9231b, empty ccache | 2 | 1,172 s | 1,957 s |
 | `make mutants`, whole table, commit 644b82b | 2 | 1,201 s | 1,319 s |
 | `make mutants`, first pass, commit 17f511c | 2 | 1,838 s | 1,902 s |
 
-- Both runs shared the machine with other work at a load average of 15 to 20
-  on 8 cores, which is why the wall time is close to the CPU time at two
-  jobs. The ccache held the unmutated unit builds from earlier runs.
+- Every run shared the machine with other work at a load average of 15 to 20
+  on 8 cores, so the two jobs did not always get two cores. The run on
+  9f9231b started from an empty ccache, as in a fresh clone. In the other two
+  the ccache held the unmutated unit builds from earlier runs.
 - The share was not run at the default job count (`nproc`, 8 here), because
   runs on this machine are held to two jobs. Its longest chain is one fresh
   unit compile for the baseline and one row (about 150 s each for the bit
   recovery and sequencer testbenches), so we expect roughly 5 minutes there.
-- A whole `make ci` with two jobs was not run. The mutant share adds about
-  1,300 to 1,900 s of CPU to it, which is 11 to 16 minutes of wall time on two
-  free cores.
+- A whole `make ci` with two jobs was not run. From an empty ccache the
+  mutant share adds about 1,960 s of CPU to it, which is about 16 minutes of
+  wall time on two free cores.
