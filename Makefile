@@ -114,14 +114,19 @@ elab:
 test:
 	@$(call run_jobs,$(TEST_JOBS)); $(report_test); exit $$status
 
-mutants mutants-ci:
+mutants:
 	@$(call run_jobs,$(MUTANT_JOBS)); $(report_mutants); exit $$status
 
-# The mutant table is not in ci until a full pass over the current RTL has
-# been run (see the README's known issues).
+# The mutant share of ci alone, with the unit suites that its rows wait for
+mutants-ci: export MUTANT_GATE := 1
+mutants-ci:
+	@$(call run_jobs,$(MUTANT_SUITES) $(MUTANT_JOBS)); $(report_mutants); exit $$status
+
+# In ci each unit's mutant rows start once that unit's own suite has passed.
+ci: export MUTANT_GATE := 1
 ci:
-	@start=$$(date +%s); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS)); \
-	$(report_lint); $(report_elab); $(report_test); \
+	@start=$$(date +%s); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS) $(MUTANT_JOBS)); \
+	$(report_lint); $(report_elab); $(report_test); $(report_mutants); \
 	times > $(LOGS)/ci.cpu; \
 	echo "ci: $$(( $$(date +%s) - start )) s with $(JOBS) jobs, $$($(cpu_seconds) $(LOGS)/ci.cpu) s of CPU," \
 	  "load average $$(cut -d' ' -f1 /proc/loadavg) at the end"; exit $$status

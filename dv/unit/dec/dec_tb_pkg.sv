@@ -211,7 +211,8 @@ package dec_tb_pkg;
     I2C_END_STOP,
     I2C_END_PARTIAL,
     I2C_END_RATE,
-    I2C_END_RESTART
+    I2C_END_RESTART,
+    I2C_END_ADDRESS_STOP
   } i2c_end_e;
 
   class i2c_transfer;
@@ -223,6 +224,8 @@ package dec_tb_pkg;
     i2c_end_e          ending;
     int unsigned       partial_bits;
     bit          [7:0] data         [];
+    int unsigned       stop_after;  // address byte bits before a STOP
+    bit                second_stop;
 
     function void draw();
       int unsigned pick;
@@ -237,6 +240,12 @@ package dec_tb_pkg;
       ending = pick < 55 ? I2C_END_STOP : pick < 70 ? I2C_END_PARTIAL
              : pick < 80 ? I2C_END_RATE : I2C_END_RESTART;
       partial_bits = $urandom_range(1, 8);
+      // Extra draws only under the plusarg, so default runs keep their streams
+      if ($test$plusargs("i2c_address_stops") && $urandom_range(0, 2) == 0) begin
+        ending = I2C_END_ADDRESS_STOP;
+        stop_after = $urandom_range(0, 8);
+        second_stop = 1'($urandom());
+      end
       derive();
     endfunction
 
@@ -837,6 +846,7 @@ package dec_tb_pkg;
       fe_lane_t              lane;
       fe_marker_t            none;
       longint unsigned       first;
+      longint unsigned       break_end;
       bit              [7:0] pid;
       bit              [7:0] sync;
       bit              [8:0] sum;
@@ -859,7 +869,12 @@ package dec_tb_pkg;
       events[events.size()-1].starts_frame = 0;
       for (int k = 0; k < 9; k++)
       void'(add_decision(cursor + bit_gap(cfg.period), 0, 0, lane, none));
-      first = add_marker(cursor + $urandom_range(1, 4 * cfg.period), MARK_BREAK_END, start, 1);
+      break_end = cursor + $urandom_range(1, 4 * cfg.period);
+      // +lin_idle_markers puts an idle marker, which LIN ignores, ahead of some break ends
+      if ($test$plusargs("lin_idle_markers") && $urandom_range(0, 1) == 0) begin
+        void'(add_marker(break_end, MARK_IDLE, none, 0));
+      end
+      first = add_marker(break_end, MARK_BREAK_END, start, 1);
 
       sync  = frame.bad_sync ? 8'h55 ^ (8'h1 << $urandom_range(0, 7)) : 8'h55;
       lin_byte(sync, LIN_SYNC, 0, 1, frame.stop_low[0], frame.bad_sync ? LIN_SYNC_ERR : FIELD_NONE,
@@ -952,6 +967,10 @@ package dec_tb_pkg;
       // address
       if (transfer.ten_bit) first_byte = {5'b11110, transfer.address[9:8], transfer.read};
       else first_byte = {transfer.address[6:0], transfer.read};
+      if (transfer.ending == I2C_END_ADDRESS_STOP) begin
+        i2c_address_stop(transfer, first_byte, first, cfg);
+        return 0;
+      end
       // A repeated START may cut the address short.
       address_bits = transfer.ending == I2C_END_RESTART && transfer.partial_bits <= 6 ?
           int'(transfer.partial_bits) : 7;
@@ -1025,6 +1044,42 @@ package dec_tb_pkg;
       marker.field = I2C_STOP;
       void'(add_marker(cursor + $urandom_range(1, cfg.period), MARK_STOP, marker, 0));
       return 0;
+    endfunction
+
+    // STOP after 0 to 7 address bits or after the RW bit. It aborts while an
+    // address instance is open: a 7-bit address ends at its seventh bit, and a
+    // 10-bit one at A0 or at a RW bit of 1. A second STOP outside the transfer
+    // gives its marker without an abort.
+    function void i2c_address_stop(i2c_transfer transfer, bit [7:0] first_byte,
+                                   longint unsigned first, phase_cfg cfg);
+      fe_marker_t marker;
+      fe_lane_t   lane;
+      int         bits;
+      bits = transfer.stop_after > 7 ? 7 : int'(transfer.stop_after);
+      for (int k = 0; k < bits; k++) begin
+        if (transfer.ten_bit && k >= 5)
+          lane = i2c_lane(I2C_ADDR, first_byte[7-k], 14 - k, 9, 0, 0, 0);
+        else
+          lane = i2c_lane(
+              I2C_ADDR, first_byte[7-k], 6 - k, 6, k == 0, k == 6 && !transfer.ten_bit, 0
+          );
+        i2c_bit(first_byte[7-k], lane, cfg);
+      end
+      if (transfer.stop_after == 8) begin
+        i2c_bit(transfer.read, i2c_lane(I2C_RW, transfer.read, 0, 0, 1, 1, 0), cfg);
+      end
+      maybe_cut(first);
+      marker = '0;
+      marker.valid = 1;
+      marker.field = I2C_STOP;
+      marker.abort = (bits > 0 && bits < 7) || (transfer.ten_bit && transfer.stop_after == 7)
+          || (transfer.ten_bit && !transfer.read && transfer.stop_after == 8);
+      void'(add_marker(cursor + $urandom_range(1, cfg.period), MARK_STOP, marker, 0));
+      i2c_partial = 0;
+      if (transfer.second_stop) begin
+        marker.abort = 0;
+        void'(add_marker(cursor + $urandom_range(2, cfg.period + 2), MARK_STOP, marker, 0));
+      end
     endfunction
 
     function void build(int unsigned num_phases);

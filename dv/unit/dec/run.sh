@@ -29,7 +29,7 @@ build_one() {
 run_seed() {
   local build=$1 seed=$2 log="build/dec-$1/seed$2.log"
   "build/dec-$build/obj/Vtb_dec" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +phases="$phases" >"$log" 2>&1 && grep -q "tb_bitrec_i2c PASS" "$log" \
+    +phases="$phases" +i2c_address_stops +lin_idle_markers >"$log" 2>&1 && grep -q "tb_bitrec_i2c PASS" "$log" \
     && grep -q "tb_dec PASS" "$log"
   echo $? >"$status_dir/run-$build-$seed"
 }

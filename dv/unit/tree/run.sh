@@ -5,7 +5,7 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 tb_dir="$root/dv/unit/tree"
 words=${WORDS:-4000}
 seeds=${SEEDS:-"1 2 3"}
-directed="and_one_slot and_two_slots abort range_early can_format i2c_format multi_byte"
+directed="and_one_slot and_two_slots abort range_early can_format i2c_format multi_byte can_range_bounds"
 builds=${BUILDS:-"large small"}
 
 declare -A params=(
