@@ -53,7 +53,7 @@ case "$unit" in
   dec)
     top=tb_dec
     sources="rtl/lvt_pkg.sv rtl/lvt_dec_uart.sv rtl/lvt_dec_lin.sv rtl/lvt_dec_can.sv
-      rtl/lvt_dec_async.sv rtl/lvt_dec_i2c.sv rtl/lvt_dec_sync.sv rtl/lvt_fe_reg.sv
+      rtl/lvt_dec_async.sv rtl/lvt_dec_i2c.sv rtl/lvt_dec_sync.sv rtl/lvt_bist_pkg.sv rtl/lvt_fe_reg.sv
       rtl/lvt_bitrec_i2c.sv dv/unit/dec/dec_tb_pkg.sv dv/unit/dec/tb_bitrec_i2c.sv dv/unit/dec/tb_dec.sv"
     pass='^tb_dec PASS'
     ;;

@@ -20,7 +20,7 @@ build_one() {
     --x-assign unique --x-initial unique \
     -Irtl -Mdir "$dir/obj" --top-module tb_dec $params \
     rtl/lvt_pkg.sv rtl/lvt_dec_uart.sv rtl/lvt_dec_lin.sv rtl/lvt_dec_can.sv rtl/lvt_dec_async.sv \
-    rtl/lvt_dec_i2c.sv rtl/lvt_dec_sync.sv rtl/lvt_fe_reg.sv rtl/lvt_bitrec_i2c.sv \
+    rtl/lvt_dec_i2c.sv rtl/lvt_dec_sync.sv rtl/lvt_bist_pkg.sv rtl/lvt_fe_reg.sv rtl/lvt_bitrec_i2c.sv \
     dv/unit/dec/dec_tb_pkg.sv dv/unit/dec/tb_bitrec_i2c.sv dv/unit/dec/tb_dec.sv \
     >"$dir/build.log" 2>&1
   echo $? >"$status_dir/build-$build"

@@ -65,6 +65,11 @@ module tb_dec
       .tag_i   (tag),
       .lane_i  (async_lane),
       .marker_i(async_marker),
+      .mode_i      (lvt_bist_pkg::FE_NORMAL),
+      .step_i      (1'b0),
+      .gen_lane_i  ('0),
+      .gen_marker_i('0),
+      .serial_o    (),
       .tag_o   (async_tag_q),
       .lane_o  (async_lane_q),
       .marker_o(async_marker_q)
@@ -93,6 +98,11 @@ module tb_dec
       .tag_i   (tag),
       .lane_i  (sync_lane),
       .marker_i(sync_marker),
+      .mode_i      (lvt_bist_pkg::FE_NORMAL),
+      .step_i      (1'b0),
+      .gen_lane_i  ('0),
+      .gen_marker_i('0),
+      .serial_o    (),
       .tag_o   (sync_tag_q),
       .lane_o  (sync_lane_q),
       .marker_o(sync_marker_q)

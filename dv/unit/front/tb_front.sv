@@ -54,6 +54,8 @@ module tb_front;
       .rst_ni        (rst_sync_n),
       .sample_i      (sample),
       .sample_valid_i(sample_valid),
+      .test_busy_i   (1'b0),
+      .test_word_i   (1'b0),
       .sample_ready_i(ready_q && ready_enable),
       .epoch_i       (epoch),
       .glitch_i      (glitch),
