@@ -105,11 +105,9 @@ module lvt_dec_sync
               state.bit_count = '0;
             end
             MARK_RATE_ERR: begin
-              if (state.synced) begin
-                event_marker[m].valid = 1'b1;
-                event_marker[m].abort = 1'b1;
-                event_marker[m].field = BITRATE_ERR;
-              end
+              event_marker[m].valid = 1'b1;
+              event_marker[m].abort = 1'b1;
+              event_marker[m].field = BITRATE_ERR;
               state.open = 1'b0;
               state.bit_count = '0;
             end

@@ -97,6 +97,7 @@ module lvt_top
   logic         [          GenW-1:0]                     bist_seed;
   logic                                                  bist_busy;
   logic                                                  overrun_error;
+  logic         [     NUM_SLOTS-1:0]                     run_status;
   logic                                                  bist_done;
   logic                                                  bist_commit;
   logic                                                  bist_end;
@@ -107,8 +108,10 @@ module lvt_top
   logic                                                  stamp_word;
   logic                                                  step_overrun;
 
-  // Words of a session set no ERROR bit.
+  // Words of a session set no ERROR bit, and STATUS shows no RUN bit from the
+  // clock after START, before the session's words reach the output stage.
   assign overrun_error = overrun && !bist_busy;
+  assign run_status    = bist_busy ? '0 : slot_run;
 
   lvt_regs #(
       .NUM_CHANNELS  (NUM_CHANNELS),
@@ -141,7 +144,7 @@ module lvt_top
       .rearm_ts_i      (rearm_ts),
       .rearm_valid_i   (rearm_valid),
       .single_trigger_i(single_trigger),
-      .slot_run_i      (slot_run),
+      .slot_run_i      (run_status),
       .bist_start_o    (bist_start),
       .bist_session_o  (bist_session),
       .bist_length_o   (bist_length),
