@@ -21,6 +21,7 @@ class lvt_model;
   longint unsigned words_pushed;
   int unsigned epoch;
   int unsigned slot_epoch;  // epoch the slots last restarted in
+  bit slots_idle;  // after a self-test session, until the next commit
 
   // slot controllers, RUN bits of the last processed word and where they changed
   bit [MaxSlots-1:0] run_bits;
@@ -83,6 +84,7 @@ class lvt_model;
     cfg = candidate;
     configure();
     epoch++;
+    slots_idle = 0;
     sequencer.arm_from(longint'(words_pushed) * build.spc);
     return 1;
   endfunction
@@ -94,9 +96,10 @@ class lvt_model;
   // SELF-TEST SESSION
   // A session starts with a commit that drops every word in flight and ends
   // DISARMED with the active set unchanged. Port words after it belong to
-  // the new epoch, and the slots restart on the first of them.
+  // the new epoch. Every slot stays IDLE through them until the next commit.
   function void self_test_start();
     epoch++;
+    slots_idle = 1;
     sequencer.disarm();
   endfunction
 
@@ -145,6 +148,10 @@ class lvt_model;
     // Words of an older epoch only feed the filter and line history, and the
     // slot controllers keep their state through them.
     if (word_epoch != epoch) return;
+    if (slots_idle) begin
+      note_run(index, '0);
+      return;
+    end
     if (slot_epoch != epoch) begin
       foreach (slots[s]) slots[s].restart();
       foreach (qualifiers[q]) qualifiers[q].restart();

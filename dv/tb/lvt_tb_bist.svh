@@ -277,7 +277,6 @@
       scoreboard.model.self_test_start();
       scoreboard.flush(req.clock);
       scoreboard.status_restart(req.clock);
-      scoreboard.run_slots = '0;
 
       if (session_tree) bist.tree_session(session_seed, session_length);
       else bist.slot_session(scoreboard.model.cfg, session_seed, session_length);

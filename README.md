@@ -66,13 +66,12 @@ reference model:
   extended frames. LIN with break detection, sync, protected identifier,
   classic and enhanced checksums. I2C with START, repeated START and STOP,
   7-bit and 10-bit addresses, ACK and NACK, and address comparators for
-  either form. The directed top-level tests that pass for these are listed
-  in the test plan, and their random tests are known failures (see Known
-  issues).
+  either form. Each has directed top-level tests (see the test plan) and a
+  random test against the model.
 - Four comparators per slot (mask equal, mask not equal, in range, out of
   range), decided bit-serially at the deciding bit, and a two-level AND/OR tree
   over slots and two qualifiers for each of 8 (4) conditions. Multi-byte AND
-  patterns work for SPI, CAN, LIN (small build) and I2C.
+  patterns work for SPI, CAN, LIN and I2C.
 - Setup/hold qualifiers after the operating margin of the BASTION WP4
   deliverable (Measuring Operating Margin) and pulse-width qualifiers.
 - An 8 (4) state sequencer with four branches per state (advance, trigger,
@@ -80,15 +79,24 @@ reference model:
   event counters up to 2^24, timers and holdoff up to 2^40-1 samples, event
   holdoff, single shot, and up to 4 taken branches per clock with a sticky
   overrun beyond that.
-- A local controller per slot (IDLE, RESYNC, RUN) under the sequencer, which
-  holds idle slots, restarts every active slot at a commit, and shows the
-  running slots in `STATUS`.
+- A local controller per slot (IDLE, RESYNC, RUN, TEST) under the sequencer,
+  which holds idle slots, restarts every active slot at a commit, and shows
+  the running slots in `STATUS`.
 - A trigger record of 48-bit timestamp, state, source and field id on
   `trigger_o`, 12 clocks after the word holding the deciding sample.
 - APB4 registers with shadow and active copies, a range check that refuses
   bad commits, a flush on every commit, snapshot reads of the 48-bit
   timestamps, and an interrupt. The C header `sw/lvt_regs.h` is checked
   against the register block through APB in both builds.
+- A self-test (`lvt_bist`) with two kinds of session, each started through
+  APB and run for 1 to 65,536 words. A SLOT session drives every slot's lines
+  from an LFSR and compacts the field-event register, which is a BILBO, as a
+  MISR. A TREE session loads the field-event registers from LFSR field
+  generators, drives the tree and sequencer configuration through test-point
+  multiplexers with short limits, windows and holdoffs, runs the sequencer
+  armed, and compacts its per-word result in a record MISR. The signatures are
+  shifted into registers that software reads, and they equal the model's in
+  both builds. The fault coverage is far below its target (see Known issues).
 
 ## Measured results
 
@@ -115,35 +123,42 @@ not run again after these changes.
 
 | Unit | Cells | Area (µm²) | Setup slack, slow (ns) | Hold slack, fast (ns) |
 | --- | --- | --- | --- | --- |
-| lvt_bitrec (one slot) | 50,911 | 527,863 | -0.175 | 0.107 |
-| lvt_slot (bit recovery, decoders, field-event register) | 55,333 | 580,223 | -0.380 | 0.107 |
-| lvt_seq | 83,998 | 973,696 | 0.613 | 0.107 |
+| lvt_bitrec (one slot) | 50,742 | 528,343 | -0.026 | 0.107 |
+| lvt_slot (bit recovery, decoders, field-event register) | 56,085 | 588,172 | -0.412 | 0.107 |
+| lvt_seq | 83,055 | | 1.022 | 0.107 |
 | lvt_tree | 64,425 | 723,520 | 4.694 | 0.107 |
 | lvt_front | 21,067 | 330,535 | 8.897 | 0.107 |
-| lvt_regs | 21,406 | 462,341 | 6.750 | 0.107 |
+| lvt_regs | 22,083 | | 6.686 | 0.107 |
+| lvt_bist | 14,631 | 257,452 | 7.695 | 0.107 |
 
 The decoders inside the slot have 2.342 ns (`lvt_dec_async`) and 5.336 ns
-(`lvt_dec_sync`) of slack, and the field-event register 2.138 ns. No memory
-is inferred.
+(`lvt_dec_sync`) of slack, and the field-event register (BILBO) 2.690 ns.
+The rows come from separate runs on the way to this version: `lvt_bitrec`
+after the last bit-recovery change, `lvt_slot` and `lvt_bist` after the
+self-test was added, `lvt_seq` and `lvt_regs` after their self-test ports,
+and `lvt_tree` and `lvt_front` from the earlier version (the area of
+`lvt_seq` and `lvt_regs` was not noted). No memory is inferred.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `elab` and `test` as one
-set of jobs. `.ci/run` installs the Debian packages it needs (`sigrok-cli`
+The test command is `make ci`, which runs `lint`, `elab`, `test` and the
+mutant rows as one set of jobs. `.ci/run` installs the Debian packages it needs (`sigrok-cli`
 and `ccache` among them) and calls it. Verilator 5.052, slang and Yosys with
 `read_slang` must be on the path.
 
 | Target | What it runs |
 | --- | --- |
-| `make ci` | `lint`, `elab` and `test` as one set of jobs on `JOBS` processes (`nproc` by default), longest first, then their reports in that order |
+| `make ci` | `lint`, `elab`, `test` and the mutant rows as one set of jobs on `JOBS` processes (`nproc` by default), longest first, each unit's mutant rows after that unit's suite has passed, then their reports in that order |
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make elab` | Yosys `read_slang` of each build, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | unit testbenches, the model self-test, the sigrok-cli cross-check and the top-level runs of `dv/tests/tests.list` in both builds, with logs in `build/logs` and `build/tb-runs` |
 | `make xcheck` | sigrok-cli cross-check of the model's UART, SPI, I2C, CAN and LIN fields |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` on its own copy against the row's test, or the rows in `MUTANT="m07 m08"` (not in CI) |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` on its own copy against the row's short unit test, or the rows in `MUTANT="m07 m08"` |
 | `make test-long` | the top-level long tier, with frames near 2^24 samples per bit (not in CI) |
 | `make synth-unit` | Yosys synthesis and OpenSTA of bit recovery, slot, sequencer, tree, front end and registers alone, failing below the 1.56 ns kept for wires (not in CI) |
 | `make synth` | the same for the whole large build (not in CI) |
+| `make mutants-ci` | the mutant share of `make ci` alone, with the unit suites that its rows wait for |
+| `make bist-coverage` | stuck-at fault simulation of the TREE self-test session with kyupy (not in CI, see Self-test fault coverage) |
 
 The known failures are in `dv/tests/tests_known.list`, each with its reason,
 and run with `make -f dv/dv.mk run-list LIST=dv/tests/tests_known.list`.
