@@ -112,9 +112,9 @@ synthesis figures come from `make synth-unit`.
 | Frames missed at minimum gap with holdoff of SPC samples | none | none (`holdoff_gap` small: 300 UART and 300 SPI frames at the minimum gap) | `make test` |
 | Random frames agreeing with the model | 5,000 per protocol and build | UART and SPI: 5,000 or more per protocol and build, summed over two seeds (`uart_random`, `spi_random`). CAN, LIN, I2C: not measured (see Known issues) | `make test` |
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 each of UART, SPI, I2C, CAN and LIN | `make xcheck` |
-| Mutants | every one killed or proved equivalent | not run on the current RTL (see Known issues) | `make mutants` |
+| Mutants | every one killed or proved equivalent | MUTANTS_PLACEHOLDER | `make ci`, `make mutants` |
 | 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
-| Self-test stuck-at coverage | at least 90% | not built | |
+| Self-test stuck-at coverage | at least 90% | 7.7% on a sample of 2,048 faults (see Self-test fault coverage) | `make bist-coverage BIST_COV_ARGS="--sample 2048"` |
 
 `make synth-unit` times each unit alone with the large build's parameters
 (Yosys with the slang front end, IHP SG13G2 standard cells, OpenSTA without
@@ -138,6 +138,30 @@ after the last bit-recovery change, `lvt_slot` and `lvt_bist` after the
 self-test was added, `lvt_seq` and `lvt_regs` after their self-test ports,
 and `lvt_tree` and `lvt_front` from the earlier version (the area of
 `lvt_seq` and `lvt_regs` was not noted). No memory is inferred.
+
+## Self-test fault coverage
+
+`make bist-coverage` measures the single stuck-at coverage of the TREE
+self-test session on `lvt_tree` and `lvt_seq` of the large build. It runs
+outside `make ci` and needs Yosys, Verilator and a Python of 3.12 or newer on
+the path (`BIST_PYTHON`), from which it makes a virtual environment with
+kyupy 0.0.6 and numba under `build/bist_coverage/venv`. Yosys maps the two
+units to simple gates. A Verilator testbench runs the RTL session, and its
+tree and sequencer inputs are checked word by word against the stimulus that
+`dv/bist_coverage/patterns.py` builds from the specification. kyupy then
+simulates the faulty machines with fault dropping against the record MISR
+input. A fault is dropped at the first word whose MISR input differs from the
+good machine's, which ignores later cancellation in the MISR (about 2^-64)
+and aliasing in the 32-bit signature shift (about 2^-32).
+`BIST_COV_ARGS=--sample N` runs a uniform sample of N collapsed faults.
+
+| Measure | Value |
+| --- | --- |
+| Netlist | 235,262 gates, 5,320 flip-flops |
+| Collapsed faults (fanout-free wires, buffers and inverters, controlling inputs) | 682,977 |
+| Signature, seed 1, 65,536 words | 0xE82A4815 from the netlist, the RTL and the model |
+| Coverage, uniform sample of 2,048 faults | 7.7%, 95% interval 6.6% to 9.0% (`lvt_tree` 10.7%, `lvt_seq` 3.9%) |
+| Full run | about 109 hours on one core, not run |
 
 ## Running
 
@@ -234,71 +258,49 @@ Each line is a test that fails, a target that is missed, or a feature not
 built yet, with its reason.
 
 - `lvt_bitrec` misses 64 MHz at the slow corner. After two rounds of
-  restructuring in an earlier change and two more now (the window after a
-  word's last decision searched in the next word, table-driven windows,
-  registered mode decode, step points from anchors), `make synth-unit` gives
-  -0.175 ns for one slot alone, from `u_nco.period_int_q` to
-  `u_nco.state_high_q` through 59 cells (the phase-table select indexed by
-  the final step count), and -0.380 ns inside `lvt_slot`. The restructure
-  also took one slot from 20,121 to 50,911 cells.
-- `lvt_seq` meets 64 MHz before placement (0.613 ns in `make synth-unit`,
-  from the one-hot chain state to `fresh_q` through 55 cells) but not the
-  1.56 ns kept for wires, after two rounds in an earlier change and two now.
-  The second of these (every state's branches in parallel) gave 0.521 ns and
-  was not kept. The sequencer grew from 62,704 to 83,998 cells.
+  restructuring in an earlier change and two more since, `make synth-unit`
+  gives -0.026 ns for one slot's bit recovery alone, from `u_nco.quiet_q` to
+  `u_nco.decided_point_q[3]` through 64 cells, and -0.412 ns inside
+  `lvt_slot`. The restructure also took one slot from 20,121 to about 50,700
+  cells.
+- `lvt_seq` meets 64 MHz before placement (1.022 ns in `make synth-unit`,
+  through the branch loop into `fresh_q`) but not the 1.56 ns kept for wires,
+  after two rounds in an earlier change and two since. The sequencer grew
+  from 62,704 to 83,055 cells.
 - The comparator area was not reduced. A version with per-weight tables of
   A and B was larger (67,077 cells against 63,480 for `lvt_tree`), because
   Yosys already shares each lane's masks across a slot's four comparators,
   and the format rules added about 5,300 cells.
 - The large build is far larger than the 40,000 cells first estimated (the
-  unit figures above add up to roughly 410,000 cells), the whole build was
+  unit figures above add up to roughly 430,000 cells), the whole build was
   not synthesized again, and the layout target `make pnr` has not been built
   or run.
-- The CAN, LIN and I2C random tests (`can_random`, `lin_random`,
-  `i2c_random`) stop on the I2C sampler's assertion `I2cEdgesMatchLevels` in
-  a slot set to I2C. We suspect it checks words of the old epoch between a
-  commit and the slot's RESYNC word, where the specification leaves line
-  edges undefined, so the 5,000-frame figures for these protocols are not
-  measured.
-- In `can_stuff_error`, `can_boundary_two`, `can_boundary_three` (large),
-  `can_back_to_back`, `can_id_format` and `lin_and` (large) the model and the
-  design agree on every record, but the test's own count expects frames that
-  start before the decoder's 11 recessive decisions after a commit. The
-  stimulus must leave that idle time, as the UART generators now do.
-- `seq_random` on the small build, seed 32, stops on the testbench's
-  20,000,000-clock watchdog. Since the configurations became constrained-random,
-  its sequences draw long holdoffs and the run does not end in time. Every
-  record up to the stop matched the model (211 of 211). The large-build run
-  had not ended after 21 minutes and was moved to the known failures with
-  it, so the top-level random sequencer test is not in CI now.
-- `status_poll` on the small build, seed 46: the model predicts a trigger on
-  a `BITRATE_ERR` event at timestamp 618,893 that the design does not give.
-  The cause has not been found.
-- The testbench's check of the `STATUS` run bits (`+RUN_BITS`) computes them
-  from the register image at the commit, while the bits follow the sequencer
-  output stage, so the runs with it fail. The model's per-word run state is
-  not used by the testbench yet.
+- The self-test detects 7.7% of the single stuck-at faults of `lvt_tree` and
+  `lvt_seq` on a sample of 2,048 (`make bist-coverage`), against the 90%
+  target. In the seed-1 session 12 of the 16 test configurations keep the
+  sequencer in state 0 for the whole period, one period has no condition
+  firing, all 220 triggers fall in one period, and no word takes more than 4
+  branches. The test configurations need weights that make conditions fire
+  and branches take, and limits that reach the upper bits of counters and
+  timers. The full fault run (about 109 hours on one core) was not made.
+- No self-test case covers a reset in the middle of a session, and no TREE
+  session has taken more than 4 branches in a word, so bit 27 of the record
+  MISR input is untested.
 - After a CAN error the decoder needs 11 recessive decisions before the next
   start of frame, as the architecture asks. A frame that starts in the third
   intermission bit after an error frame, or at -3% after one, comes after
   only 9 or 10 decisions and is lost. An earlier change had lowered this to 9
-  after the second review's case, and this change returned to 11.
+  after the second review's case, and a later one returned to 11.
+- A CAN receiver 3% slow with a 75% sample point puts its sample past the
+  bit end within the ten bits between falling edges, so it cannot keep
+  back-to-back frames under the specification's rules. `can_back_to_back`
+  runs at a 50% sample point, and the design review's case at 75% is not run.
 - In the large build a false start takes one of the three decision steps of
   its word, so a word that also holds three real decisions places the last at
   the first sample of the next word. It needs a one-sample glitch right after
-  a stop bit and edges about 6 samples apart. The model does not have this
-  rule and no test covers it.
-- The self-test (pattern generators, BILBO, MISRs, sessions, signatures and
-  the kyupy coverage run) is not built, and the slot controllers have no test
-  states yet. `IRQ_STATUS` bit 1 is reserved for it.
-- Mutants are not in CI. `make mutants` runs the table on copies, but the
-  bit recovery and sequencer rewrites removed the lines of several rows, no
-  replacement rows have been drawn, and no full pass has been run on the
-  current RTL.
-- `make ci` has not been measured against the ten-minute aim on 8 cores
-  since its jobs were reordered. Its jobs take 3,072 CPU seconds (see
-  Running), which need at least 384 s on 8 idle cores. A clean clone with an
-  empty HOME took 3,694 s on 2 cores shared with other work.
+  a stop bit and edges about 6 samples apart. No test covers it.
+- MUTANT_ISSUE_PLACEHOLDER
+- CI_ISSUE_PLACEHOLDER
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
   exactly 2^24 run in the bitrec unit test and in `make test-long`. The full
   counter run to 2^24 events took 35 minutes at the top level (`wide_limits
@@ -308,6 +310,7 @@ built yet, with its reason.
   stuff errors are compared with the generated stream only, and remote frames
   in the cross-check use DLC 0.
 - There are no `coverage` or `formal` targets yet, and the synthesized netlist
-  has not been simulated.
+  has not been simulated except for the two self-test units in
+  `make bist-coverage`.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
   of about four seconds of samples.
