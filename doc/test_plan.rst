@@ -294,15 +294,14 @@ bist_apb    reset values of every self-test register, RW fields with strobes and
             checked against the model
 ==========  ===========================================================================
 
-Where the specification leaves a value open, the tests take these readings:
+Where the specification left a value open when the tests were written, they take these readings:
 
 - The arm state and sequencer state in STATUS during a session are printed
   once and not compared.
-- Whether the sequencer steps of a session set ``ERROR.OVERRUN`` is not
-  stated. After each session ERROR is read, printed when it differs from the
-  model, and cleared.
-- The signature registers of slots that the small build lacks must read 0,
-  with or without ``pslverr_o``.
+- Words of a session set no ERROR bit. After each session ERROR is read,
+  printed when it differs from the model, and cleared, but not compared.
+- The signature registers of slots that the small build lacks answer
+  ``pslverr_o``. The test takes data 0 with or without ``pslverr_o``.
 - ``sample_ready_o`` is not checked during a session.
 
 Wall times of single runs, measured on the shared machine while other builds
