@@ -298,7 +298,8 @@ SPI fields
     CS release at a word boundary gives no marker.
   - A bit-rate error gives an abort marker with ``BITRATE_ERR``. The decoder
     then ignores decisions until the next CS assert.
-  - Decisions before the first CS assert after a resync are ignored.
+  - Decisions and bit-rate errors before the first CS assert after a resync
+    are ignored.
 
 I2C fields
   A transfer opens at a START and closes at a STOP. Decisions outside a

@@ -105,9 +105,11 @@ module lvt_dec_sync
               state.bit_count = '0;
             end
             MARK_RATE_ERR: begin
-              event_marker[m].valid = 1'b1;
-              event_marker[m].abort = 1'b1;
-              event_marker[m].field = BITRATE_ERR;
+              if (state.synced) begin
+                event_marker[m].valid = 1'b1;
+                event_marker[m].abort = 1'b1;
+                event_marker[m].field = BITRATE_ERR;
+              end
               state.open = 1'b0;
               state.bit_count = '0;
             end

@@ -112,6 +112,7 @@ class lvt_model_spi;
 
   bit in_frame;
   bit ignoring;
+  bit synced;  // a CS assert seen since the restart
   int unsigned word_index;
   int unsigned bit_index;
 
@@ -127,6 +128,7 @@ class lvt_model_spi;
   function void restart();
     in_frame   = 0;
     ignoring   = 0;
+    synced     = 0;
     word_index = 0;
     bit_index  = 0;
   endfunction
@@ -142,6 +144,7 @@ class lvt_model_spi;
     case (bit_marker.kind)
       MARK_CS_ASSERT: begin
         in_frame = 1;
+        synced = 1;
         ignoring = 0;
         word_index = 0;
         bit_index = 0;
@@ -157,11 +160,11 @@ class lvt_model_spi;
         in_frame  = 0;
         bit_index = 0;
       end
-      // reported even before the first CS assert, where decisions are ignored
+      // ignored, like decisions, before the first CS assert after a restart
       MARK_RATE_ERR: begin
         marker.abort = 1;
         marker.field = BITRATE_ERR;
-        markers.push_back(marker);
+        if (synced) markers.push_back(marker);
         ignoring  = 1;
         bit_index = 0;
       end
