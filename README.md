@@ -110,9 +110,9 @@ synthesis figures come from `make synth-unit`.
 | Timestamp error against the model | 0 samples | 0 samples | `make test` |
 | Re-arm after holdoff expiry | within 2 clocks | 0 clocks late for every re-arm (`holdoff_edge` large: 451 re-arms, 290 with the match in the expiry word) | `make test` |
 | Frames missed at minimum gap with holdoff of SPC samples | none | none (`holdoff_gap` small: 300 UART and 300 SPI frames at the minimum gap) | `make test` |
-| Random frames agreeing with the model | 5,000 per protocol and build | UART and SPI: 5,000 or more per protocol and build, summed over two seeds (`uart_random`, `spi_random`). CAN, LIN, I2C: not measured (see Known issues) | `make test` |
+| Random frames agreeing with the model | 5,000 per protocol and build | 5,000 or more per protocol and build, summed over two seeds (`uart_random`, `spi_random`, `can_random`, `lin_random`, `i2c_random`; the `frames_` fields of their `METRIC` lines) | `make test` |
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 each of UART, SPI, I2C, CAN and LIN | `make xcheck` |
-| Mutants | every one killed or proved equivalent | MUTANTS_PLACEHOLDER | `make ci`, `make mutants` |
+| Mutants | every one killed or proved equivalent | 42 of 53 rows killed, 1 proved equivalent by eqy, 2 waived, 8 lines gone (see `dv/mutants/results.md`) | `make ci`, `make mutants` |
 | 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
 | Self-test stuck-at coverage | at least 90% | 7.7% on a sample of 2,048 faults (see Self-test fault coverage) | `make bist-coverage BIST_COV_ARGS="--sample 2048"` |
 
@@ -245,12 +245,15 @@ Notes on these figures:
 | Run | Cores | Jobs | Load average | Wall | CPU |
 | --- | --- | --- | --- | --- | --- |
 | `.ci/run` in a clean clone, empty HOME, under `taskset -c 0,1` | 2 | 2 | 5 to 21 on 8 cores, mean 14.5 | 3,694 s | 3,072 s |
+| `.ci/run` in a clean clone, empty HOME, with the self-test tests, the CAN, LIN and I2C random runs and the mutant share | 8 | 8 | about 9 at the end | 1,139 s | 6,312 s |
 
-The load average is the 1-minute figure, sampled every 30 s. Every suite
-passed in that run, which was made before the units were put in order of
-their CPU time, a change that leaves the CPU time as it is. Other work kept
-the two cores busy as well, so a dedicated 2-core machine should be faster.
-It needs at least 1,536 s, well inside the 120-minute limit of `.ci/run`.
+The load average is the 1-minute figure. Every suite passed in both runs.
+The first was made before the units were put in order of their CPU time, a
+change that leaves the CPU time as it is, and before the self-test tests, the
+CAN, LIN and I2C random runs and the mutant share (1,921 CPU seconds) joined
+`make ci`. The per-job table above is from that first run. From the second
+run's 6,312 CPU seconds, a dedicated 2-core machine needs at least 3,156 s,
+inside the 120-minute limit of `.ci/run`, but that has not been measured.
 
 ## Known issues
 
@@ -299,8 +302,17 @@ built yet, with its reason.
   its word, so a word that also holds three real decisions places the last at
   the first sample of the next word. It needs a one-sample glitch right after
   a stop bit and edges about 6 samples apart. No test covers it.
-- MUTANT_ISSUE_PLACEHOLDER
-- CI_ISSUE_PLACEHOLDER
+- Eight mutant rows have lost their line to later rewrites (m08, m09, m10,
+  m18, m19, m25, m28 and m29). They stay in the table, which only grows.
+  Replacements were drawn for the first seven, and m29's line went with the
+  self-test registers after the draw, so it has none yet. Two rows are waived
+  (m36, whose register's reset value is never read, and m39, equivalent only
+  while the front's edges follow its levels, which eqy cannot assume).
+- `make ci` took 1,139 s with 8 jobs in the last clean-clone run, against
+  the ten-minute aim, on a machine where other work kept a load of about 9.
+  Its jobs take 6,312 CPU seconds, so a dedicated 2-core machine needs at
+  least 53 minutes. That run on 2 cores was not made with the self-test tests,
+  the new random runs and the mutant share in.
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
   exactly 2^24 run in the bitrec unit test and in `make test-long`. The full
   counter run to 2^24 events took 35 minutes at the top level (`wide_limits
