@@ -136,6 +136,11 @@ tests, with every baseline passing on its unmutated copy.
 (m08, m09, m10, m18, m19, m25, m28), 0 not judged. A third pass on commit 9f9231b, with `proved.tsv` in place and
 an empty ccache, gave the same result for every row.
 
+The mutant share of a clean-clone `make ci` on the commit that added the
+self-test gave 42 killed, 1 proved equivalent, 2 waived and 8 line gone: the
+line of m29 (`lvt_regs.sv`) went with the self-test registers, and no
+replacement has been drawn for it yet. The share took 1,921 CPU seconds.
+
 ## Survivors and new tests
 
 The first pass over the grown table (commit 17f511c) left nine rows alive.
