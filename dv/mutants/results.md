@@ -49,7 +49,7 @@ they are run.
 
 ## Current table
 
-The table has 53 rows. Rows m31 to m53 were drawn on commit 708e398: seven
+The table has 54 rows. Rows m31 to m53 were drawn on commit 708e398: seven
 replace rows whose lines are gone (m31 and m32 for m08 and m18 in
 `lvt_cmp.sv`, m33 for m28 in `lvt_cond.sv`, m34 and m35 for m09 and m10 in
 `lvt_seq.sv`, m36 for m19 in `lvt_bitrec_nco.sv`, m37 for m25 in
@@ -58,6 +58,14 @@ file added since the first draw (`lvt_bitrec_i2c`, `lvt_bitrec_line`,
 `lvt_dec_can`, `lvt_dec_lin`, `lvt_dec_i2c`, `lvt_seq_slot_ctrl`,
 `lvt_seq_first`, `lvt_seq_table`). Of the rows once reported lost, m03, m04,
 m21, m22, m23 and m24 only moved and still apply.
+
+Row m54 replaces m29, a data row on the reset of `single_shot_sh_q` in
+`lvt_regs.sv`. That reset was realigned when the self-test registers were
+added, so the row's old text no longer matches. m54 was drawn on commit
+d2bfedf with `ADD_CONTROL=0 ADD_DATA=1 bash dv/mutants/draw.sh
+rtl/lvt_regs.sv`, one call per lost row as for m31 to m37. The same calls
+rerun on a clone at 708e398 give m31 to m37 exactly as they stand in the
+table.
 
 Row tests by testbench:
 
@@ -69,12 +77,12 @@ Row tests by testbench:
 | can | m42, m43 | `unit.sh can large +frames=200` |
 | tree | m07, m08, m18, m20, m27, m28, m31 to m33 | `unit.sh tree large` with `random` (2,000 words) and the eight directed tests |
 | seq | m09, m10, m24, m34, m35, m48 to m53 | `unit.sh seq large +configs=10 +words=300` |
-| regs | m11, m12, m26, m29, m30 | `unit.sh regs large` |
+| regs | m11, m12, m26, m29, m30, m54 | `unit.sh regs large` |
 
 ## Run on the current commit
 
-The second pass ran `make mutants JOBS=2` on commit 644b82b, after the new
-tests, with every baseline passing on its unmutated copy.
+The fourth pass ran `make mutants JOBS=2` on commit 399d124, the commit that
+added m54, with every baseline passing on its unmutated copy.
 
 | id | file | class | operator | result |
 | --- | --- | --- | --- | --- |
@@ -106,7 +114,7 @@ tests, with every baseline passing on its unmutated copy.
 | m26 | `lvt_regs.sv` | data | one_to_zero | killed |
 | m27 | `lvt_cmp.sv` | data | lor_to_land | killed |
 | m28 | `lvt_cond.sv` | data | land_to_lor | line gone |
-| m29 | `lvt_regs.sv` | data | zero_to_one | killed |
+| m29 | `lvt_regs.sv` | data | zero_to_one | line gone (replaced by m54) |
 | m30 | `lvt_regs_cfg.sv` | data | zero_to_one | killed |
 | m31 | `lvt_cmp.sv` | control | one_to_zero | killed |
 | m32 | `lvt_cmp.sv` | data | eq_to_ne | killed |
@@ -131,15 +139,24 @@ tests, with every baseline passing on its unmutated copy.
 | m51 | `lvt_seq_first.sv` | data | eq_to_ne | killed |
 | m52 | `lvt_seq_table.sv` | control | and_to_or | killed |
 | m53 | `lvt_seq_table.sv` | data | eq_to_ne | killed |
+| m54 | `lvt_regs.sv` | data | eq_to_ne | killed |
 
-43 killed, 1 proved equivalent (m37), 2 waived (m36, m39), 7 line gone
-(m08, m09, m10, m18, m19, m25, m28), 0 not judged. A third pass on commit 9f9231b, with `proved.tsv` in place and
-an empty ccache, gave the same result for every row.
+43 killed, 1 proved equivalent (m37), 2 waived (m36, m39), 8 line gone
+(m08, m09, m10, m18, m19, m25, m28, m29), 0 not judged.
 
-The mutant share of a clean-clone `make ci` on the commit that added the
-self-test gave 42 killed, 1 proved equivalent, 2 waived and 8 line gone: the
-line of m29 (`lvt_regs.sv`) went with the self-test registers, and no
-replacement has been drawn for it yet. The share took 1,921 CPU seconds.
+m54 inverts the address decode of `LAST_INFO`, so every other address also
+selects it. The register test stops at time 0 on the `unique case`
+check of the read multiplexer. In a scratch copy of the mutant with that
+`unique` removed, the testbench's own checks reported 1,039 failures:
+`LAST_INFO` answered PSLVERR, and registers that come after it in the read
+multiplexer, the self-test registers among them, read its value.
+
+The second pass (commit 644b82b) and the third (commit 9f9231b, with
+`proved.tsv` in place and an empty ccache) gave the same result for rows m01
+to m53, except that they killed m29 while its line was there. The mutant
+share of a clean-clone `make ci` on the commit that added the self-test gave
+42 killed, 1 proved equivalent, 2 waived and 8 line gone, in 1,921 CPU
+seconds, before m54 was drawn.
 
 ## Survivors and new tests
 
@@ -194,18 +211,26 @@ own suite has passed and never run when it fails. `make mutants-ci` runs only
 that share with the suites it needs. The report prints the CPU time of the
 selected rows and baselines. `make mutants-ci JOBS=2 MUTANT="m42 m43"` ran
 the CAN suite (8 of 8 passed), then the baseline and both rows (killed), in
-67 s.
+67 s. `make mutants-ci JOBS=2 MUTANT="m11 m12 m26 m29 m30 m54"` ran the
+register suite (21,000 checks passed over both builds), then the baseline and
+the six register rows (five killed, m29 line gone), in 166 s of wall time,
+with 171 CPU seconds in the baseline and rows.
 
 | run | jobs | wall | CPU (user + system) |
 | --- | --- | --- | --- |
+| `make mutants`, whole table, commit 399d124 | 2 | 1,032 s | 2,020 s |
 | `make mutants`, whole table, commit 9f9231b, empty ccache | 2 | 1,172 s | 1,957 s |
 | `make mutants`, whole table, commit 644b82b | 2 | 1,201 s | 1,319 s |
 | `make mutants`, first pass, commit 17f511c | 2 | 1,838 s | 1,902 s |
 
-- Every run shared the machine with other work at a load average of 15 to 20
-  on 8 cores, so the two jobs did not always get two cores. The run on
-  9f9231b started from an empty ccache, as in a fresh clone. In the other two
-  the ccache held the unmutated unit builds from earlier runs.
+- The runs on 9f9231b, 644b82b and 17f511c shared the machine with other
+  work at a load average of 15 to 20 on 8 cores, so the two jobs did not
+  always get two cores. During the run on 399d124 the load average read 5 to
+  8.
+- The run on 9f9231b started from an empty ccache, as in a fresh clone. The
+  run on 399d124 had only the register testbench in its ccache, from the
+  `mutants-ci` run before it. In the other two the ccache held the unmutated
+  unit builds from earlier runs.
 - The share was not run at the default job count (`nproc`, 8 here), because
   runs on this machine are held to two jobs. Its longest chain is one fresh
   unit compile for the baseline and one row (about 150 s each for the bit
