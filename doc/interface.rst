@@ -874,8 +874,8 @@ Session     Code  Patterns                                      Compressor and s
 ==========  ====  ============================================  =============================================
 SLOT        0     line generator at each slot's line input,     field-event register of each slot as a MISR,
                   slots run the active configuration            ``BIST_SIG_FE(s)``
-TREE        1     field-event register of each slot as a        record MISR on the sequencer result,
-                  generator, qualifier events and the tree and  ``BIST_SIG_REC``
+TREE        1     field-event register of each slot as a        record MISR on the sequencer result and
+                  generator, qualifier events and the tree and  folds of the tree outputs, ``BIST_SIG_REC``
                   sequencer configuration from generators
 ==========  ====  ============================================  =============================================
 
@@ -913,7 +913,8 @@ Generators
   Every generator is a 32-bit Galois LFSR with the step
   ``s' = (s >> 1) ^ (s[0] ? 32'h8020_0003 : 0)`` (maximal length). A
   generator gives one 32-bit word ``R`` per word that it serves, and then
-  advances by 32 steps. Generator ``i`` starts from ``BIST_SEED ^ C(i)``, or
+  advances by 32 steps. The field generators serve two words per word, ``R``
+  and then ``Q``. Generator ``i`` starts from ``BIST_SEED ^ C(i)``, or
   from ``C(i)`` when that is 0, where ``C(i) = 32'h9E37_79B9 * (i + 1)``
   modulo 2^32.
 
@@ -953,8 +954,8 @@ Field generator (TREE session)
   ===========  ================================================================
   Bits of R    Use
   ===========  ================================================================
-  ``[1:0]``    ``n = min(R[1:0], L)`` lanes are used, lanes 0 to ``n-1``
-  ``[2+i]``    bit value of lane ``i``
+  ``[1:0]``    ``n = min(R[1:0] + 1, L)`` lanes are used, lanes 0 to ``n-1``
+  ``[2+i]``    bit of lane ``i`` (its value, or its flip with a reference)
   ``[13:5]``   lane ``i`` carries an error when ``R[5+i] & R[8+i] & R[11+i]``
   ``[19:14]``  position of lane ``i`` is ``i*S + R[14+2i +: 2]``
   ``[21:20]``  marker 0 is present when both are 1
@@ -965,10 +966,29 @@ Field generator (TREE session)
   ``[26]``     marker 1 is present when marker 0 is and ``g0 < L-1``, at
                position ``(L-1)*S`` with ``FIELD_NONE``
   ``[27]``     marker 1 is a frame start (1) or an abort (0)
-  ``[30:28]``  instance table entry for instances opened in this word
-  ``[31]``     occurrence (0 or 1) of instances opened in this word
+  ``[30:28]``  table entry of instances opened in this word without a reference
+  ``[31]``     occurrence (0 or 1) of instances opened in this word, unless
+               ``Q[5]`` gives it
   ===========  ================================================================
 
+  ===========  ================================================================
+  Bits of Q    Use
+  ===========  ================================================================
+  ``[1:0]``    an instance opened in this word has a reference when either is 1
+  ``[3:2]``    reference comparator ``k`` of the slot
+  ``[4]``      reference value is ``B`` (1) or ``A`` (0) of comparator ``k``
+  ``[5]``      occurrence is that of comparator ``k`` (1) or ``R[31]`` (0)
+  ``[10:8]``   flip of lane 0 when all three and ``R[2]`` are 1
+  ``[13:11]``  flip of lane 1, with ``R[3]``
+  ``[16:14]``  flip of lane 2, with ``R[4]``
+  ===========  ================================================================
+
+  - An instance with a reference takes the table entry ``X0[6:4]`` of
+    comparator ``k`` when ``X0[7]`` is 0, and ``R[30:28]`` otherwise (``X0``
+    is the comparator's first configuration word, see Test configurations).
+    The bit value of each of its lanes is bit ``weight`` of the reference
+    value, inverted when the lane's flip is set. An instance without a
+    reference takes entry ``R[30:28]`` and bit value ``R[2+i]``.
   - A marker closes the open instance, so the first used lane at or after its
     position opens a new one. The first word of every configuration period
     also starts with no open instance.
@@ -1000,12 +1020,12 @@ Field generator (TREE session)
 
 Qualifier generator (TREE session)
   For every valid word at the tree, with ``R`` from the qualifier generator,
-  qualifier ``q`` has an event when ``R[2q] & R[2q+1]``, at position
+  qualifier ``q`` has an event when ``R[2q] | R[2q+1]``, at position
   ``R[4+4q +: 4] mod SPC``. These events replace the qualifier inputs of the
   tree.
 
 Test configurations (TREE session)
-  The session is cut into periods of 4,096 words (the last one can be
+  The session is cut into periods of 512 words (the last one can be
   shorter). Each period runs one test configuration, which drives the
   configuration inputs of the tree and the sequencer through test-point
   multiplexers. Before each period the controller takes ``N`` words from the
@@ -1025,25 +1045,36 @@ Test configurations (TREE session)
   Item        Fields from its word ``X``
   ==========  =====================================================================
   Comparator  enable ``X0[0] | X0[1]``, kind ``X0[3:2]``, field ``F[X0[7:4]]``,
-              any occurrence ``X0[8]``, occurrence ``X0[10:9]``, format
-              ``X0[11]``, ``A = X1 & M``, ``B = X2 & M`` with ``M`` 0xF, 0xFF,
-              0xFFFF or 0xFFFF_FFFF for ``X0[13:12]`` 0 to 3
-  Condition   enable ``X[0] | X[1]``, top AND ``X[2]``, slot mask ``X[7:4]``,
-              qualifier mask ``X[9:8]``, slot AND ``X[13:10]``, comparator mask
-              of slot ``s`` ``X[16+4s +: 4]``
+              any occurrence ``X0[8] | X0[18]``, occurrence
+              ``{X0[10] & X0[17], X0[9]}``, format ``X0[11]``, ``A = X1 & M``,
+              ``B = X2 & M & D`` with ``M`` 0xF, 0xFF, 0xFFFF or 0xFFFF_FFFF for
+              ``X0[13:12]`` 0 to 3. ``D`` is all ones for the range kinds, and
+              for the mask kinds the AND of ``X2`` rotated right by 8, 16 and
+              24 bits, taking the first ``X0[15:14]`` of them (all ones for 0).
+              A range kind with ``X0[16]`` set and ``A > B`` swaps ``A`` and
+              ``B``.
+  Condition   enable ``X[0] | X[1]``, top AND ``X[2] & X[3]``, slot mask
+              ``X[7:4]``, qualifier mask ``X[9:8]``, slot AND bit ``s`` is
+              ``X[10+s] & X[14 + s mod 2]``, comparator mask of slot ``s``
+              ``X[16+4s +: 4]``
   Branch      enable ``X[0] | X[1]``, kind ``X[3:2]``, index ``X[6:4]`` modulo
               the count of its kind (conditions, counters or timers), window
               ``X[9:8]``, window timer ``X[10]`` modulo ``NUM_TIMERS``, action
               ``X[13:12]``, target ``X[18:16]`` modulo ``NUM_STATES``. A kind,
               window or action of 3 reads as 0.
-  Counter     state ``X[2:0]``, condition ``X[6:4]``, limit ``X[11:8] + 1``
-  Timer       state ``X[2:0]``, length ``SPC + X[15:8]``
+  Counter     state ``X[2:0]``, condition ``X[6:4]``, limit
+              ``X[11:8] + 1 + H(24)``
+  Timer       state ``X[2:0]``, length ``SPC + X[15:8] + H(39)``
   Holdoff     by events ``X[0]``, condition ``X[6:4]``, length
-              ``SPC + X[15:8]``, events ``X[19:16] + 1``
+              ``SPC + X[15:8] + H(39)``, events ``X[19:16] + 1 + H(24)``, where
+              both ``H`` terms are 0 unless ``X[21]`` is 1
   ==========  =====================================================================
 
-  States and conditions are taken modulo ``NUM_STATES`` and
-  ``NUM_CONDITIONS``, so every test configuration passes the commit ranges.
+  ``H(n)`` adds one high bit to a short value, so that the upper bits of the
+  counters and timers toggle. It is ``2^X[29:24]`` when ``X[22] & X[23]`` is 1
+  and ``X[29:24] < n``, and 0 otherwise. States and conditions are taken
+  modulo ``NUM_STATES`` and ``NUM_CONDITIONS``, so every test configuration
+  passes the commit ranges.
   ``F`` is, for index 0 to 15: ``UART_DATA``, ``SPI_WORD``, ``I2C_DATA``,
   ``LIN_PID``, ``CAN_DLC``, ``CAN_CRC``, ``UART_PARITY``, ``SPI_WORD``,
   ``I2C_START``, ``SPI_CS_ABORT``, ``UART_FRAME_ERR``, ``CAN_STUFF_ERR``,
@@ -1062,8 +1093,9 @@ Compressors
     ``err_valid`` has ``err_field`` cleared, a lane with neither has ``pos``
     cleared, and an absent marker is all 0. ``W`` is ``36 * L + 26``, 134 in
     the large build and 98 in the small one.
-  - Record MISR (TREE session). ``W`` is 64 and ``V`` is the sequencer result
-    of each valid word of the current period, zero-extended:
+  - Record MISR (TREE session). ``W`` is 96 and ``V`` holds, for each valid
+    word of the current period, the sequencer result and folds of the
+    comparator and condition outputs. Bits not listed are 0.
 
     ============  ==============================================================
     Bits          Value after the word
@@ -1080,6 +1112,14 @@ Compressors
     ``[27]``      the word would take more than 4 branches (see Steps per word)
     ``[43:28]``   fire fold: bit ``28 + p`` is the XOR over every condition of
                   its fire bit at position ``p``, for ``p < SPC``
+    ``[46:44]``   source fold: the XOR over every condition and position of
+                  the condition's source there (0 where it does not fire)
+    ``[52:47]``   field fold: the same for the source's field id
+    ``[68:53]``   event fold: bit ``53 + p`` is the XOR over every comparator of
+                  every slot of its event at position ``p``
+    ``[84:69]``   level fold: bit ``69 + p`` is the XOR over every comparator of
+                  every slot of its level at position ``p``, after the clears
+                  and sets there
     ============  ==============================================================
 
 Signatures
@@ -1126,8 +1166,8 @@ Unit               Inputs                                                       
 ``lvt_slot``       ``enable_i``, ``restart_i``, ``cfg_i``, ``tag_i``, ``level_i``,  7            ``fe_tag_o``, ``fe_lane_o[lane]``, ``fe_marker_o[2]``
                    ``edge_i``
 ``lvt_tree``       ``slot_enable_i``, ``slot_restart_i``,                           9            ``tag_o``, ``fire_o[cond][pos]``, ``source_o[cond][pos]``,
-                   ``cmp_cfg_i[slot][cmp]``, ``cond_cfg_i[cond]``, ``tag_i``,                    ``field_o[cond][pos]``
-                   ``fe_lane_i[slot][lane]``, ``fe_marker_i[slot][2]``,
+                   ``cmp_cfg_i[slot][cmp]``, ``cond_cfg_i[cond]``, ``tag_i``,                    ``field_o[cond][pos]``; ``cmp_event_o[slot][cmp][pos]`` and
+                   ``fe_lane_i[slot][lane]``, ``fe_marker_i[slot][2]``,             8            ``cmp_level_o[slot][cmp][pos]`` for the self-test
                    ``qual_valid_i``, ``qual_pos_i``
 ``lvt_seq``        ``commit_i``, ``disarm_i``, ``epoch_i``, ``single_shot_i``,      11           ``tag_o``, ``trigger_o``, ``trig_pos_o``, ``trig_state_o``,
                    ``branch_cfg_i``, ``counter_cfg_i``, ``timer_cfg_i``,                         ``trig_source_o``, ``trig_field_o``, ``rearm_o``, ``rearm_pos_o``,
@@ -1171,6 +1211,10 @@ word, serial out
 test configuration        bist, top       comparators, conditions, branches, counters, timers,
                                           holdoff, selected at the tree and sequencer ports
 ``step_overrun``          seq, bist       cycle 11: the word would take more than 4 branches
+``cmp_event``,            tree, bist      cycle 8: comparator events and levels for the record MISR
+``cmp_level``
+``fire``, ``source``,     tree, bist      cycle 9: condition outputs for the record MISR
+``field``
 ========================  ==============  ========================================================
 
 - ``commit_o`` and ``disarm_o`` are combinational pulses in the clock in which
