@@ -112,7 +112,7 @@ synthesis figures come from `make synth-unit`.
 | Frames missed at minimum gap with holdoff of SPC samples | none | none (`holdoff_gap` small: 300 UART and 300 SPI frames at the minimum gap) | `make test` |
 | Random frames agreeing with the model | 5,000 per protocol and build | 5,000 or more per protocol and build, summed over two seeds (`uart_random`, `spi_random`, `can_random`, `lin_random`, `i2c_random`; the `frames_` fields of their `METRIC` lines) | `make test` |
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 each of UART, SPI, I2C, CAN and LIN | `make xcheck` |
-| Mutants | every one killed or proved equivalent | 42 of 53 rows killed, 1 proved equivalent by eqy, 2 waived, 8 lines gone (see `dv/mutants/results.md`) | `make ci`, `make mutants` |
+| Mutants | every one killed or proved equivalent | 43 of 54 rows killed, 1 proved equivalent by eqy, 2 waived, 8 lines gone (see `dv/mutants/results.md`) | `make ci`, `make mutants` |
 | 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
 | Self-test stuck-at coverage | at least 90% | 7.7% on a sample of 2,048 faults (see Self-test fault coverage) | `make bist-coverage BIST_COV_ARGS="--sample 2048"` |
 
@@ -303,11 +303,11 @@ built yet, with its reason.
   the first sample of the next word. It needs a one-sample glitch right after
   a stop bit and edges about 6 samples apart. No test covers it.
 - Eight mutant rows have lost their line to later rewrites (m08, m09, m10,
-  m18, m19, m25, m28 and m29). They stay in the table, which only grows.
-  Replacements were drawn for the first seven, and m29's line went with the
-  self-test registers after the draw, so it has none yet. Two rows are waived
-  (m36, whose register's reset value is never read, and m39, equivalent only
-  while the front's edges follow its levels, which eqy cannot assume).
+  m18, m19, m25, m28 and m29). They stay in the table, which only grows, and
+  each has a replacement drawn from its own file (m54 for m29). Two rows are
+  waived (m36, whose register's reset value is never read, and m39,
+  equivalent only while the front's edges follow its levels, which eqy
+  cannot assume).
 - `make ci` took 1,139 s with 8 jobs in the last clean-clone run, against
   the ten-minute aim, on a machine where other work kept a load of about 9.
   Its jobs take 6,312 CPU seconds, so a dedicated 2-core machine needs at
