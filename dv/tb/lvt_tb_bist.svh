@@ -41,6 +41,7 @@
     longint unsigned end_clock;  // BIST_STATUS read that first showed the end
     longint unsigned garbage_until;
     longint unsigned irq_high[$];
+    longint unsigned irq_rise;  // first clock with irq_o high since the last START
     bit status_noted;
 
     // counts
@@ -72,11 +73,17 @@
       session_open = 0;
     endfunction
 
+    virtual function void enter_reset();
+      super.enter_reset();
+      bist_reset();
+    endfunction
+
     // CLOCK STEP
     virtual task tick();
       lvt_apb_req finished;
       if (!session_open) begin
         super.tick();
+        note_irq();
         return;
       end
 
@@ -101,7 +108,20 @@
       else if (record_seen && vif.record != held_record)
         error("record_o changed during a self-test session");
       scoreboard.check_clock(clock, vif.trigger, vif.record);
+      note_irq();
+
+      // Reset lands between the clock edges, as outside a session
+      if (reset_request) begin
+        #2;
+        vif.rst_ni = 1'b0;
+        reset_request = 0;
+        enter_reset();
+      end
     endtask
+
+    function void note_irq();
+      if (!in_reset && vif.irq && irq_rise == 0) irq_rise = clock;
+    endfunction
 
     // APB COMPLETION
     function bit bist_address(bit [11:0] word);
@@ -270,6 +290,7 @@
       busy_clock = req.clock;
       garbage_until = req.clock + session_length / 2;
       irq_high.delete();
+      irq_rise = 0;
       status_noted = 0;
       sessions++;
 
@@ -453,6 +474,40 @@
       after_session();
       foreach (bisect[i]) bisect_slot(bisect[i], seed, length);
       bisect.delete();
+    endtask
+
+    // Clocks from the START write to the first clock with irq_o high, which
+    // the caller enables for SELF_TEST. The session is then done one or two
+    // clocks earlier.
+    function longint unsigned session_duration();
+      if (irq_rise == 0) begin
+        error("irq_o did not rise after the session, so its length is unknown");
+        return 0;
+      end
+      return irq_rise - start_clock;
+    endfunction
+
+    // RESET IN A SESSION
+    // A BIST_STATUS read completes in clock at_clock and must still show
+    // BUSY, with irq_o still low, and rst_ni falls right after that clock.
+    task reset_in_session(longint unsigned at_clock);
+      lvt_apb_req status;
+      if (!session_open || clock + 2 > at_clock) begin
+        error($sformatf("reset in clock %0d asked for in clock %0d, session open %0d", at_clock,
+                        clock, session_open));
+        at_clock = clock + 2;
+      end
+      while (clock + 2 < at_clock) tick();
+      status = post(0, AddrBistStatus, 0, 0);
+      tick();
+      reset_request = 1;
+      tick();
+      if (!status.done || !status.rdata[0] || irq_rise != 0) begin
+        error($sformatf("session over before its reset in clock %0d (BIST_STATUS 0x%08h, irq_o rose in clock %0d)",
+                        at_clock, status.rdata, irq_rise));
+      end
+      $display("clock %0d: reset asserted in clock %0d of a %s session of %0d words", clock,
+               clock - start_clock, session_tree ? "TREE" : "SLOT", session_length);
     endtask
 
     // The engine is DISARMED with every slot IDLE, and software clears the

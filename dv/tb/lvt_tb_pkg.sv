@@ -2776,7 +2776,7 @@ package lvt_tb_pkg;
       end
     endtask
 
-    function void enter_reset();
+    virtual function void enter_reset();
       in_reset = 1;
       record_seen = 0;
       ready_seen = 0;

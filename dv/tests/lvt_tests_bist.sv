@@ -11,7 +11,7 @@
     endfunction
 
     static function bit owns(string name);
-      return name inside {"bist_slot", "bist_tree", "bist_apb"};
+      return name inside {"bist_slot", "bist_tree", "bist_apb", "bist_reset"};
     endfunction
 
     function int unsigned plusarg(string key, int unsigned fallback);
@@ -290,12 +290,215 @@
       env.bist_report();
     endtask
 
+    // RESET IN A SESSION
+    typedef enum int unsigned {
+      PlaceEarly,
+      PlaceMiddle,  // word stream (SLOT) or configuration load (TREE)
+      PlaceShift
+    } place_e;
+
+    static function string place_name(place_e place, bit tree);
+      case (place)
+        PlaceEarly: return "early";
+        PlaceMiddle: return tree ? "configuration load" : "word stream";
+        default: return "signature shift";
+      endcase
+    endfunction
+
+    // Clock of the reset, counted from the START write. The duration is
+    // measured on an earlier session of the same kind and length, and the
+    // signatures take the last W clocks before it.
+    function longint unsigned reset_offset(place_e place, bit tree, int unsigned length,
+                                           longint unsigned duration, longint unsigned gap);
+      int unsigned width;
+      int unsigned load;
+      longint unsigned drain;
+      longint unsigned low;
+      longint unsigned high;
+      width = tree ? lvt_model_bist::RecordWidth : env.bist.fe_width();
+      load  = env.bist.config_words();
+      case (place)
+        PlaceEarly: return pick(3, 24);
+        PlaceShift: return duration - pick(width / 4, 3 * width / 4);
+        default: begin
+          if (!tree) return pick(length / 4, 3 * length / 4);
+
+          // The gap before the second period holds the load of N words and
+          // the drain, in an order that the specification leaves open, and
+          // the gap before the first period may lack the drain. The window
+          // below falls inside the load in every such case.
+          drain = (gap > load) ? gap - load : 0;
+          low = drain + 2;
+          high = (load > drain + 2) ? load - drain - 2 : 0;
+          if (high < low) begin
+            $display("note: gap of %0d clocks leaves no safe window for %0d words, reset at its middle",
+                     gap, load);
+            low  = gap / 2;
+            high = gap / 2;
+          end
+          return lvt_model_bist::PeriodWords + gap + 1 + pick(int'(low), int'(high));
+        end
+      endcase
+    endfunction
+
+    // The first access is posted while reset is still asserted, so that its
+    // access phase completes in the first clock with pready_o high.
+    task release_reset(bit write_first, output bit [31:0] seed);
+      bit [11:0] reads[6] = '{
+          AddrBistStatus, AddrBistLen, AddrBistSeed, AddrBistSigRec, AddrStatus, AddrIrqStatus
+      };
+      bit [31:0] values[6] = '{0, BistLenReset, 1, 0, 0, 0};
+      int unsigned index;
+      lvt_apb_req first;
+      int unsigned bubble_percent;
+
+      env.run_clocks(pick(1, 6));
+      bubble_percent = env.driver.bubble_percent;
+      env.driver.bubble_percent = 0;
+      env.driver.bubbles_pending = 0;
+      index = pick(0, 5);
+      seed = 1;
+      if (write_first) begin
+        seed  = $urandom;
+        first = env.post(1, AddrBistSeed, seed, 4'hF);
+      end else begin
+        first = env.post(0, reads[index], 0, 0);
+      end
+      env.vif.rst_ni = 1'b1;
+      env.wait_out_of_reset();
+      if (!first.done) env.error("first access did not complete in the first clock out of reset");
+      if (env.vif.irq) env.error("irq_o high in the first clock out of reset");
+      env.check_sample_ready();
+      env.driver.bubble_percent = bubble_percent;
+      while (!first.done) env.tick();
+      if (first.slverr) env.error($sformatf("pslverr_o on the first access after reset (0x%03h)",
+                                            first.addr));
+      if (!write_first && first.rdata != values[index]) begin
+        env.error($sformatf("first read after reset 0x%08h at 0x%03h, expected 0x%08h",
+                            first.rdata, first.addr, values[index]));
+      end
+      if (env.scoreboard.words == 0 || env.scoreboard.accept_clock[0] != env.ready_clock) begin
+        env.error($sformatf(
+                  "first word after reset not accepted in clock %0d, the first with sample_ready_o",
+                  env.ready_clock));
+      end
+    endtask
+
+    task check_reset_values(bit [31:0] seed);
+      bit [11:0] zero[$] = '{
+          AddrBistCtrl,
+          AddrBistCfg,
+          AddrBistStatus,
+          AddrBistSigRec,
+          AddrStatus,
+          AddrError,
+          AddrErrorAddr,
+          AddrIrqStatus,
+          AddrIrqEnable,
+          AddrTrigCount,
+          AddrLastTsLo,
+          AddrLastTsHi,
+          AddrLastInfo,
+          AddrRearmTsLo,
+          AddrRearmTsHi
+      };
+      for (int s = 0; s < build.num_slots; s++) zero.push_back(AddrBistSigFe0 + 12'(4 * s));
+      foreach (zero[i]) env.read_check(zero[i], 32'h0, "reset value");
+      env.read_check(AddrBistLen, BistLenReset, "BIST_LEN reset value");
+      env.read_check(AddrBistSeed, seed, "BIST_SEED after reset");
+      env.read_back();
+      if (env.vif.irq || env.vif.trigger) env.error("irq_o or trigger_o high after reset");
+    endtask
+
+    // A new ARM with UART or SPI traffic, every record checked
+    task normal_run(int unsigned index);
+      lvt_config configuration;
+      longint unsigned matched;
+      env.drain();
+      configuration = base.new_config(base.alternate(index), 0);
+      configuration.finish();
+      base.frequent_trigger(configuration, pick(build.spc, 100));
+      matched = env.scoreboard.matched;
+      env.run_config(configuration, plusarg("FRAMES", 40), 0);
+      env.drain();
+      if (env.scoreboard.matched == matched) env.error("no record matched after reset");
+      $display("clock %0d: %0d records matched after reset", env.clock,
+               env.scoreboard.matched - matched);
+    endtask
+
+    // Reset asserted inside a SLOT session, or a TREE session with
+    // +SESSION=1, at each place in an order drawn from the seed. Each reset
+    // is followed by the reset checks, a traffic run and a 4,096-word
+    // session of the same kind.
+    task bist_reset();
+      bit tree;
+      int unsigned rotation;
+      int unsigned length;
+      int unsigned short_length;
+      longint unsigned duration;
+      longint unsigned duration_short;
+      longint unsigned gap;
+      longint unsigned offset;
+      bit [31:0] seed;
+      place_e places[$];
+
+      tree = plusarg("SESSION", 0) != 0;
+      rotation = pick(0, 5);
+      places = '{PlaceEarly, PlaceMiddle, PlaceShift};
+      places.shuffle();
+
+      // reference sessions
+      env.write(AddrIrqEnable, IrqSelfTest);
+      gap = 0;
+      if (tree) begin
+        short_length = pick(16, 2000);
+        length = lvt_model_bist::PeriodWords + short_length;
+        env.run_session(1, $urandom, short_length);
+        duration_short = env.session_duration();
+        env.run_session(1, $urandom, length);
+        duration = env.session_duration();
+        gap = duration - duration_short - lvt_model_bist::PeriodWords;
+        $display("TREE sessions of %0d and %0d words: %0d and %0d clocks, %0d clocks between periods",
+                 short_length, length, duration_short, duration, gap);
+      end else begin
+        commit_protocols(0, rotation);
+        length = pick(1000, 4000);
+        env.run_session(0, $urandom, length);
+        duration = env.session_duration();
+        $display("SLOT session of %0d words: %0d clocks", length, duration);
+      end
+
+      if (duration <= length || (tree && gap == 0)) begin
+        env.error("session length in clocks could not be measured, reset places are guesses");
+        if (duration <= length) duration = length + 200;
+      end
+
+      foreach (places[k]) begin
+        if (!tree) commit_protocols(k + 1, rotation);
+        env.write(AddrIrqEnable, 32'h7);
+        env.set_session(tree, $urandom, length);
+        env.start();
+        offset = reset_offset(places[k], tree, length, duration, gap);
+        $display("clock %0d: reset planned in clock %0d of the session (%s)", env.clock, offset,
+                 place_name(places[k], tree));
+        env.reset_in_session(env.start_clock + offset);
+        release_reset(k == 1, seed);
+        check_reset_values(seed);
+        normal_run(k);
+        if (!tree) commit_protocols(k + 2, rotation);
+        env.write(AddrIrqEnable, IrqSelfTest);
+        env.run_session(tree, $urandom, lvt_model_bist::PeriodWords);
+      end
+      env.bist_report();
+    endtask
+
     task run(string name, output bit found);
       found = 1;
       case (name)
         "bist_slot": bist_slot();
         "bist_tree": bist_tree();
         "bist_apb": bist_apb();
+        "bist_reset": bist_reset();
         default: found = 0;
       endcase
     endtask
