@@ -292,6 +292,21 @@ bist_apb    reset values of every self-test register, RW fields with strobes and
             LAST_* and REARM_* unchanged and LAST_* equal to the last record seen, and
             the rest of the stimulus played out disarmed, then a new ARM with records
             checked against the model
+bist_reset  ``rst_ni`` asserted inside a SLOT session (``+SESSION=0``) or a TREE session
+            (``+SESSION=1``) at three places per run, in an order drawn from the seed:
+            in the first 24 clocks, in the middle of the word stream (SLOT) or of the
+            configuration load before the second period (TREE), and during the
+            signature shift. Before each such session the signature registers,
+            BIST_CFG, BIST_LEN, BIST_SEED, BIST_STATUS, TRIG_COUNT, LAST_*, REARM_*,
+            ERROR, ERROR_ADDR and IRQ_ENABLE hold other values, and a refused commit
+            leaves an enabled interrupt pending. A BIST_STATUS read in the clock of
+            the reset must still show BUSY. After the reset, a legal access posted
+            during reset completes without ``pslverr_o`` in the first clock with
+            ``pready_o`` high, the first word is accepted in the first clock with
+            ``sample_ready_o`` high, every global, self-test and shadow register
+            reads its reset value, and ``irq_o`` and ``trigger_o`` are low. Then a
+            UART or SPI run after a new ARM with every record checked, and a
+            4,096-word session of the same kind with its signatures checked
 ==========  ===========================================================================
 
 Where the specification left a value open when the tests were written, they take these readings:
@@ -303,17 +318,34 @@ Where the specification left a value open when the tests were written, they take
 - The signature registers of slots that the small build lacks answer
   ``pslverr_o``. The test takes data 0 with or without ``pslverr_o``.
 - ``sample_ready_o`` is not checked during a session.
+- A reset during a session ends it, and every signature register reads 0
+  afterwards, as the Reset section says of the whole register file.
+
+``bist_reset`` places its resets by clock count from the START write, because
+no port shows the phase of a session. The length of a session in clocks is
+taken from ``irq_o`` at the end of an earlier session of the same kind and
+length, with only SELF_TEST enabled, and the signature shift is taken to fill
+the last ``W`` clocks before it. The reset falls between ``W/4`` and ``3W/4``
+clocks before that end. For the TREE load, the clocks between periods (``G``)
+are measured from sessions of ``L`` and ``4,096 + L`` words. The
+specification does not order the load of ``N`` words and the pipeline drain
+within that gap, so the reset falls between ``G - N + 2`` and ``2N - G - 2``
+clocks into the gap before the second period, which lies inside the load
+either way. We measured ``G`` as 108 clocks in the large build and 61 in the
+small one (``N`` + 13).
 
 Wall times of single runs, measured on the shared machine while other builds
 ran (Verilator 5.052, ``-O1``):
 
-==========  ==============  ==============
-Run         Large           Small
-==========  ==============  ==============
-bist_slot   8.0 s           1.5 s
-bist_tree   16.7 s          3.1 s
-bist_apb    23.4 s          4.9 s
-==========  ==============  ==============
+=================  ==============  ==============
+Run                Large           Small
+=================  ==============  ==============
+bist_slot          8.0 s           1.5 s
+bist_tree          16.7 s          3.1 s
+bist_apb           23.4 s          4.9 s
+bist_reset (SLOT)  25.3 s          10.7 s
+bist_reset (TREE)  25.8 s          11.7 s
+=================  ==============  ==============
 
 ``dv/model/test/run.sh`` builds and runs both model checks in 69 s and 167 s in two
 runs on the shared machine.

@@ -119,8 +119,10 @@
       end
     endtask
 
+    // irq_o is registered, so an interrupt pending at START can still show
+    // in the clock after it
     function void note_irq();
-      if (!in_reset && vif.irq && irq_rise == 0) irq_rise = clock;
+      if (!in_reset && vif.irq && irq_rise == 0 && clock >= start_clock + 2) irq_rise = clock;
     endfunction
 
     // APB COMPLETION
@@ -503,7 +505,7 @@
       reset_request = 1;
       tick();
       if (!status.done || !status.rdata[0] || irq_rise != 0) begin
-        error($sformatf("session over before its reset in clock %0d (BIST_STATUS 0x%08h, irq_o rose in clock %0d)",
+        error($sformatf("session over or irq_o high before its reset in clock %0d (BIST_STATUS 0x%08h, irq_o rose in clock %0d)",
                         at_clock, status.rdata, irq_rise));
       end
       $display("clock %0d: reset asserted in clock %0d of a %s session of %0d words", clock,

@@ -410,6 +410,20 @@
       if (env.vif.irq || env.vif.trigger) env.error("irq_o or trigger_o high after reset");
     endtask
 
+    // A refused commit leaves ERROR, ERROR_ADDR and an enabled interrupt
+    // pending for the reset to clear
+    task refuse_commit();
+      bit [31:0] uart;
+      env.write(AddrIrqEnable, 32'h7);
+      uart = env.image.regs[int'(slot_addr(0, SlotUart))];
+      env.write(slot_addr(0, SlotUart), 32'h3);
+      env.refusal_expected = 1;
+      env.write(AddrCtrl, CtrlArm);
+      env.write(slot_addr(0, SlotUart), uart);
+      env.run_clocks(3);
+      if (!env.vif.irq) env.error("irq_o low with IRQ_STATUS.COMMIT_REFUSED pending and enabled");
+    endtask
+
     // A new ARM with UART or SPI traffic, every record checked
     task normal_run(int unsigned index);
       lvt_config configuration;
@@ -419,10 +433,10 @@
       configuration.finish();
       base.frequent_trigger(configuration, pick(build.spc, 100));
       matched = env.scoreboard.matched;
-      env.run_config(configuration, plusarg("FRAMES", 40), 0);
+      env.run_config(configuration, plusarg("FRAMES", 30), 0);
       env.drain();
-      if (env.scoreboard.matched == matched) env.error("no record matched after reset");
-      $display("clock %0d: %0d records matched after reset", env.clock,
+      if (env.scoreboard.matched == matched) env.error("no record matched after the ARM");
+      $display("clock %0d: %0d records matched after the ARM", env.clock,
                env.scoreboard.matched - matched);
     endtask
 
@@ -446,6 +460,9 @@
       rotation = pick(0, 5);
       places = '{PlaceEarly, PlaceMiddle, PlaceShift};
       places.shuffle();
+
+      // Records before the first reset set TRIG_COUNT, LAST_* and REARM_*
+      normal_run(places.size());
 
       // reference sessions
       env.write(AddrIrqEnable, IrqSelfTest);
@@ -473,9 +490,12 @@
         if (duration <= length) duration = length + 200;
       end
 
+      // Every register that reset clears holds another value before the
+      // session. A TREE run has a SLOT session first for the slot signatures.
       foreach (places[k]) begin
-        if (!tree) commit_protocols(k + 1, rotation);
-        env.write(AddrIrqEnable, 32'h7);
+        commit_protocols(k + 1, rotation);
+        if (tree) env.run_session(0, $urandom, pick(200, 1000));
+        refuse_commit();
         env.set_session(tree, $urandom, length);
         env.start();
         offset = reset_offset(places[k], tree, length, duration, gap);
