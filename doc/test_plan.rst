@@ -343,8 +343,8 @@ Run                Large           Small
 bist_slot          8.0 s           1.5 s
 bist_tree          16.7 s          3.1 s
 bist_apb           23.4 s          4.9 s
-bist_reset (SLOT)  25.3 s          10.7 s
-bist_reset (TREE)  25.8 s          11.7 s
+bist_reset (SLOT)  22.8 s          8.4 s
+bist_reset (TREE)  20.5 s          6.9 s
 =================  ==============  ==============
 
 ``dv/model/test/run.sh`` builds and runs both model checks in 69 s and 167 s in two

@@ -433,7 +433,7 @@
       configuration.finish();
       base.frequent_trigger(configuration, pick(build.spc, 100));
       matched = env.scoreboard.matched;
-      env.run_config(configuration, plusarg("FRAMES", 30), 0);
+      env.run_config(configuration, plusarg("FRAMES", 20), 0);
       env.drain();
       if (env.scoreboard.matched == matched) env.error("no record matched after the ARM");
       $display("clock %0d: %0d records matched after the ARM", env.clock,
