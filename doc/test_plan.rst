@@ -343,8 +343,8 @@ Run                Large           Small
 bist_slot          8.0 s           1.5 s
 bist_tree          16.7 s          3.1 s
 bist_apb           23.4 s          4.9 s
-bist_reset (SLOT)  22.8 s          8.4 s
-bist_reset (TREE)  20.5 s          6.9 s
+bist_reset (SLOT)  28.0 s          14.1 s
+bist_reset (TREE)  29.6 s          13.0 s
 =================  ==============  ==============
 
 ``dv/model/test/run.sh`` builds and runs both model checks in 69 s and 167 s in two

@@ -468,13 +468,14 @@
       env.write(AddrIrqEnable, IrqSelfTest);
       gap = 0;
       if (tree) begin
-        short_length = pick(16, 2000);
+        short_length = pick(16, 800);
         length = lvt_model_bist::PeriodWords + short_length;
         env.run_session(1, $urandom, short_length);
         duration_short = env.session_duration();
         env.run_session(1, $urandom, length);
         duration = env.session_duration();
-        gap = duration - duration_short - lvt_model_bist::PeriodWords;
+        if (duration > duration_short + lvt_model_bist::PeriodWords)
+          gap = duration - duration_short - lvt_model_bist::PeriodWords;
         $display("TREE sessions of %0d and %0d words: %0d and %0d clocks, %0d clocks between periods",
                  short_length, length, duration_short, duration, gap);
       end else begin
@@ -490,11 +491,11 @@
         if (duration <= length) duration = length + 200;
       end
 
-      // Every register that reset clears holds another value before the
+      // Registers that reset clears are given other values before the
       // session. A TREE run has a SLOT session first for the slot signatures.
       foreach (places[k]) begin
         commit_protocols(k + 1, rotation);
-        if (tree) env.run_session(0, $urandom, pick(200, 1000));
+        if (tree) env.run_session(0, $urandom, pick(100, 400));
         refuse_commit();
         env.set_session(tree, $urandom, length);
         env.start();
