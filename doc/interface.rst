@@ -988,7 +988,9 @@ Field generator (TREE session)
     is the comparator's first configuration word, see Test configurations).
     The bit value of each of its lanes is bit ``weight`` of the reference
     value, inverted when the lane's flip is set. An instance without a
-    reference takes entry ``R[30:28]`` and bit value ``R[2+i]``.
+    reference takes entry ``R[30:28]`` and bit value ``R[2+i]``. ``Q[5]``
+    gives every instance opened in the word the occurrence of comparator
+    ``k``, with or without a reference.
   - A marker closes the open instance, so the first used lane at or after its
     position opens a new one. The first word of every configuration period
     also starts with no open instance.
