@@ -83,11 +83,11 @@ endclass
 // SELF-TEST SESSIONS
 class lvt_model_bist;
 
-  localparam int unsigned PeriodWords = 4096;
+  localparam int unsigned PeriodWords = 512;
   localparam int unsigned MaxLength = 65536;
   localparam int unsigned LaneBits = $bits(fe_lane_t);
   localparam int unsigned MarkerBits = $bits(fe_marker_t);
-  localparam int unsigned RecordWidth = 64;
+  localparam int unsigned RecordWidth = 96;
 
   // generator indices
   localparam int unsigned GenLine = 0;
@@ -111,7 +111,9 @@ class lvt_model_bist;
   int unsigned tree_periods;
   longint unsigned tree_triggers;
   longint unsigned tree_rearms;
-  longint unsigned tree_overruns;
+  longint unsigned tree_overruns;  // words with more than SeqSteps branches
+  longint unsigned tree_references;  // field generator instances with a reference
+  longint unsigned tree_events;  // comparator events
   longint unsigned slot_lanes[MaxSlots];  // used lanes of the last SLOT session
   longint unsigned slot_markers[MaxSlots];
 
@@ -131,12 +133,21 @@ class lvt_model_bist;
   int unsigned open_entry[MaxSlots];
   int unsigned open_occurrence[MaxSlots];
   int unsigned open_count[MaxSlots];
+  bit open_reference[MaxSlots];
+  bit [31:0] open_value[MaxSlots];  // reference value of the open instance
+  bit [31:0] test_x0[MaxSlots][NumComparators];  // first word of each comparator
+
+  // Q[5] gives the occurrence of every instance opened in the word. A
+  // testbench may set this to take it only for instances with a reference,
+  // the other reading of the field generator table.
+  bit occurrence_with_reference_only;
 
   function new(lvt_build_t build);
     this.build = build;
     lanes_per_word = build.decision_lanes;
     lane_spacing = build.spc / build.decision_lanes;
     compact_lanes = 0;
+    occurrence_with_reference_only = 0;
     foreach (sig_fe[s]) sig_fe[s] = '0;
     sig_rec = '0;
   endfunction
@@ -323,6 +334,20 @@ class lvt_model_bist;
     return (code == 2'd3) ? 0 : code;
   endfunction
 
+  // sparse mask of the mask kinds, X2 ANDed with its first count rotations
+  static function bit [31:0] sparse_mask(bit [31:0] x2, bit [1:0] count);
+    bit [31:0] result;
+    result = '1;
+    for (int j = 1; j <= count; j++) result &= (x2 >> (8 * j)) | (x2 << (32 - 8 * j));
+    return result;
+  endfunction
+
+  // one high bit for a short limit or length, H(n)
+  static function longint high_bit(bit [31:0] x, int unsigned n);
+    if (x[22] && x[23] && x[29:24] < n) return longint'(1) << x[29:24];
+    return 0;
+  endfunction
+
   // Decodes one test configuration from its generator words, in the order
   // comparators, conditions, branches, counters, timers, holdoff.
   function lvt_model_cfg decode_config(const ref bit [31:0] words[$]);
@@ -356,6 +381,7 @@ class lvt_model_bist;
     end
     for (int k = 0; k < MaxCounters; k++) cfg.counter_state[k] = MaxStates;
     for (int k = 0; k < MaxTimers; k++) cfg.timer_state[k] = MaxStates;
+    foreach (test_x0[s, c]) test_x0[s][c] = '0;
 
     // comparators
     for (int s = 0; s < build.num_slots; s++) begin
@@ -365,14 +391,21 @@ class lvt_model_bist;
         x2 = words[next+2];
         next += 3;
         mask = test_mask(x[13:12]);
+        test_x0[s][c] = x;
         cfg.cmp_enable[s][c] = x[0] | x[1];
         cfg.cmp_kind[s][c] = x[3:2];
         cfg.cmp_field[s][c] = test_field(x[7:4]);
-        cfg.cmp_occ_any[s][c] = x[8];
-        cfg.cmp_occurrence[s][c] = x[10:9];
+        cfg.cmp_occ_any[s][c] = x[8] | x[18];
+        cfg.cmp_occurrence[s][c] = {x[10] & x[17], x[9]};
         cfg.cmp_format[s][c] = x[11];
         cfg.cmp_a[s][c] = x1 & mask;
         cfg.cmp_b[s][c] = x2 & mask;
+        if (x[3:2] inside {CMP_MASK_EQ, CMP_MASK_NE}) begin
+          cfg.cmp_b[s][c] &= sparse_mask(x2, x[15:14]);
+        end else if (x[16] && cfg.cmp_a[s][c] > cfg.cmp_b[s][c]) begin
+          cfg.cmp_b[s][c] = x1 & mask;
+          cfg.cmp_a[s][c] = x2 & mask;
+        end
       end
     end
 
@@ -380,11 +413,11 @@ class lvt_model_bist;
     for (int k = 0; k < build.num_conditions; k++) begin
       x = words[next++];
       cfg.cond_enable[k] = x[0] | x[1];
-      cfg.cond_top_and[k] = x[2];
+      cfg.cond_top_and[k] = x[2] & x[3];
       cfg.cond_qual_mask[k] = x[9:8];
       for (int s = 0; s < build.num_slots; s++) begin
         cfg.cond_slot_mask[k][s] = x[4+s];
-        cfg.cond_slot_and[k][s]  = x[10+s];
+        cfg.cond_slot_and[k][s]  = x[10+s] & x[14+s%2];
         cfg.cond_cmp_mask[k][s]  = x[16+4*s+:4];
       end
     end
@@ -413,18 +446,18 @@ class lvt_model_bist;
       x = words[next++];
       cfg.counter_state[k] = x[2:0] % build.num_states;
       cfg.counter_cond[k] = x[6:4] % build.num_conditions;
-      cfg.counter_limit[k] = longint'(x[11:8]) + 1;
+      cfg.counter_limit[k] = longint'(x[11:8]) + 1 + high_bit(x, 24);
     end
     for (int k = 0; k < build.num_timers; k++) begin
       x = words[next++];
       cfg.timer_state[k] = x[2:0] % build.num_states;
-      cfg.timer_length[k] = longint'(build.spc) + x[15:8];
+      cfg.timer_length[k] = longint'(build.spc) + x[15:8] + high_bit(x, 39);
     end
     x = words[next++];
     cfg.holdoff_by_events = x[0];
     cfg.holdoff_cond = x[6:4] % build.num_conditions;
-    cfg.holdoff_length = longint'(build.spc) + x[15:8];
-    cfg.holdoff_events = longint'(x[19:16]) + 1;
+    cfg.holdoff_length = longint'(build.spc) + x[15:8] + (x[21] ? high_bit(x, 39) : 0);
+    cfg.holdoff_events = longint'(x[19:16]) + 1 + (x[21] ? high_bit(x, 24) : 0);
     cfg.single_shot = 0;
 
     if (next != config_words()) $error("lvt_model_bist: %0d configuration words used", next);
@@ -462,8 +495,8 @@ class lvt_model_bist;
     return errors[index];
   endfunction
 
-  // One field-event word of slot s from generator word R
-  function void field_word(int unsigned s, bit [31:0] r, ref fe_lane_t lanes[$],
+  // One field-event word of slot s from generator words R and Q
+  function void field_word(int unsigned s, bit [31:0] r, bit [31:0] q, ref fe_lane_t lanes[$],
                            ref fe_marker_t markers[$]);
     int unsigned used;
     int unsigned g0;
@@ -471,12 +504,17 @@ class lvt_model_bist;
     int unsigned width;
     int unsigned applied;
     int unsigned marker_pos[NumMarkers];
+    int unsigned reference;
+    bit [31:0] x0;
+    bit flip;
     fe_lane_t lane;
     fe_marker_t marker;
 
     lanes.delete();
     markers.delete();
-    used = (r[1:0] < lanes_per_word) ? r[1:0] : lanes_per_word;
+    used = (r[1:0] + 1 < lanes_per_word) ? r[1:0] + 1 : lanes_per_word;
+    reference = q[3:2];
+    x0 = test_x0[s][reference];
     g0   = (r[23:22] < lanes_per_word - 1) ? r[23:22] : lanes_per_word - 1;
 
     // markers
@@ -512,18 +550,24 @@ class lvt_model_bist;
       lane = '0;
       if (!open[s]) begin
         open[s] = 1;
-        open_entry[s] = r[30:28];
+        open_reference[s] = q[0] | q[1];
+        open_entry[s] = (open_reference[s] && !x0[7]) ? x0[6:4] : r[30:28];
         open_occurrence[s] = r[31];
+        if (q[5] && (open_reference[s] || !occurrence_with_reference_only))
+          open_occurrence[s] = test_cfg.cmp_occurrence[s][reference];
+        open_value[s] = q[4] ? test_cfg.cmp_b[s][reference] : test_cfg.cmp_a[s][reference];
         open_count[s] = 0;
         lane.first = 1;
+        if (open_reference[s]) tree_references++;
       end
       width = entry_width(open_entry[s]);
       lane.valid = 1;
       lane.field = entry_field(open_entry[s]);
       lane.occurrence = OccW'(open_occurrence[s]);
-      lane.value = r[2+i];
       lane.weight =
           WeightW'(entry_msb_first(open_entry[s]) ? width - 1 - open_count[s] : open_count[s]);
+      flip = q[8+3*i] & q[9+3*i] & q[10+3*i] & r[2+i];
+      lane.value = open_reference[s] ? open_value[s][lane.weight] ^ flip : r[2+i];
       lane.width_m1 = WeightW'(width - 1);
       lane.msb_first = entry_msb_first(open_entry[s]);
       open_count[s]++;
@@ -562,7 +606,7 @@ class lvt_model_bist;
 
   // The sequencer result of one word as the record MISR takes it
   function bit [RecordWidth-1:0] tree_word(int unsigned word, bit [31:0] field_r[MaxSlots],
-                                           bit [31:0] qual_r);
+                                           bit [31:0] field_q[MaxSlots], bit [31:0] qual_r);
     lvt_exp_record_t records[$];
     fe_lane_t lanes[$];
     fe_marker_t markers[$];
@@ -570,6 +614,10 @@ class lvt_model_bist;
     bit qual_fired[NumQualifiers];
     int qual_pos[NumQualifiers];
     bit [MaxSpc-1:0] fold;
+    bit [MaxSpc-1:0] event_fold;
+    bit [MaxSpc-1:0] level_fold;
+    bit [SourceW-1:0] source_fold;
+    bit [FieldW-1:0] field_fold;
     bit fold_bit;
     longint base;
     longint unsigned rearms_before;
@@ -577,17 +625,21 @@ class lvt_model_bist;
 
     base = longint'(word) * build.spc;
     for (int s = 0; s < build.num_slots; s++) begin
-      field_word(s, field_r[s], lanes, markers);
+      field_word(s, field_r[s], field_q[s], lanes, markers);
       slots[s].load_field_events(lanes, markers);
       slot_events[s] = slots[s].has_events();
     end
     for (int q = 0; q < NumQualifiers; q++) begin
-      qual_pos[q] = (qual_r[2*q] && qual_r[2*q+1]) ? int'(qual_r[4+4*q+:4] % build.spc) : -1;
+      qual_pos[q] = (qual_r[2*q] || qual_r[2*q+1]) ? int'(qual_r[4+4*q+:4] % build.spc) : -1;
     end
 
     rearms_before = sequencer.rearms;
     sequencer.begin_word(base);
     fold = '0;
+    event_fold = '0;
+    level_fold = '0;
+    source_fold = '0;
+    field_fold = '0;
     for (int p = 0; p < build.spc; p++) begin
       fires.any = 0;
       for (int q = 0; q < NumQualifiers; q++) begin
@@ -602,8 +654,25 @@ class lvt_model_bist;
       if (fires.any) evaluate_conditions(slot_events, qual_fired);
       else foreach (fires.fire[k]) fires.fire[k] = 0;
       fold_bit = 0;
-      for (int k = 0; k < build.num_conditions; k++) fold_bit ^= fires.fire[k];
+      for (int k = 0; k < build.num_conditions; k++) begin
+        fold_bit ^= fires.fire[k];
+        if (fires.fire[k]) begin
+          source_fold ^= SourceW'(fires.source[k]);
+          field_fold ^= FieldW'(fires.field[k]);
+        end
+      end
       fold[p] = fold_bit;
+
+      // comparator folds, levels after the clears and sets at p
+      for (int s = 0; s < build.num_slots; s++) begin
+        for (int c = 0; c < NumComparators; c++) begin
+          if (slot_events[s] && slots[s].fired[c]) begin
+            event_fold[p] ^= 1'b1;
+            tree_events++;
+          end
+          level_fold[p] ^= slots[s].level(c);
+        end
+      end
       sequencer.run_sample(base + p, fires, records);
     end
 
@@ -629,6 +698,10 @@ class lvt_model_bist;
       tree_overruns++;
     end
     result[43:28] = fold;
+    result[46:44] = source_fold;
+    result[52:47] = field_fold;
+    result[68:53] = event_fold;
+    result[84:69] = level_fold;
     return result;
   endfunction
 
@@ -639,6 +712,7 @@ class lvt_model_bist;
     lvt_model_misr misr;
     bit [31:0] words[$];
     bit [31:0] field_r[MaxSlots];
+    bit [31:0] field_q[MaxSlots];
     int unsigned remaining;
     int unsigned period_length;
 
@@ -656,6 +730,8 @@ class lvt_model_bist;
     tree_triggers = 0;
     tree_rearms = 0;
     tree_overruns = 0;
+    tree_references = 0;
+    tree_events = 0;
 
     remaining = length;
     while (remaining > 0) begin
@@ -675,8 +751,11 @@ class lvt_model_bist;
 
       period_length = (remaining < PeriodWords) ? remaining : PeriodWords;
       for (int unsigned w = 0; w < period_length; w++) begin
-        for (int s = 0; s < build.num_slots; s++) field_r[s] = field_generators[s].next();
-        misr.take(lvt_model_misr::MaxWidth'(tree_word(w, field_r, qual_generator.next())));
+        for (int s = 0; s < build.num_slots; s++) begin
+          field_r[s] = field_generators[s].next();
+          field_q[s] = field_generators[s].next();
+        end
+        misr.take(lvt_model_misr::MaxWidth'(tree_word(w, field_r, field_q, qual_generator.next())));
         tree_words++;
       end
       remaining -= period_length;

@@ -67,10 +67,13 @@ module lvt_model_bist_test;
       lvt_model_misr misr;
       bit [lvt_model_misr::MaxWidth-1:0] vector;
 
-      misr = new(64);
-      for (int k = 1; k <= 8; k++) misr.take((64'(k) * 64'h1234_5678_9ABC) & ((64'h1 << 44) - 1));
-      check("record misr state", misr.state[63:0] == 64'h0000_2d0e_63d6_a6e8);
-      check("record signature", misr.signature() == 32'h628e_93e3);
+      misr = new(96);
+      for (int k = 1; k <= 8; k++) begin
+        vector = (96'(k) * 96'h1234_5678_9ABC_DEF0_1234_5) & ((96'h1 << 85) - 1);
+        misr.take(vector);
+      end
+      check("record misr state", misr.state[95:0] == 96'h0015_d0e6_3d6a_660d_3a15_d3fe);
+      check("record signature", misr.signature() == 32'h624d_90b1);
 
       misr = new(98);
       for (int k = 1; k <= 5; k++) begin
@@ -120,8 +123,13 @@ module lvt_model_bist_test;
       bit open;
       int unsigned instances;
       int unsigned errors;
+      bit [31:0] words[$];
+      bit [31:0] r;
 
       bist = new(build);
+      generator = new(7, 9);
+      for (int n = 0; n < bist.config_words(); n++) words.push_back(generator.next());
+      bist.test_cfg = bist.decode_config(words);
       generator = new(7, 4);
       bist.open[0] = 0;
       ok = 1;
@@ -129,7 +137,8 @@ module lvt_model_bist_test;
       instances = 0;
       errors = 0;
       for (int w = 0; w < 4000; w++) begin
-        bist.field_word(0, generator.next(), lanes, markers);
+        r = generator.next();
+        bist.field_word(0, r, generator.next(), lanes, markers);
         if (lanes.size() > build.decision_lanes || markers.size() > NumMarkers) ok = 0;
         last_pos = -1;
         foreach (lanes[i]) begin
@@ -164,8 +173,40 @@ module lvt_model_bist_test;
       end
       check($sformatf("field generator spc %0d: order and weights", build.spc), ok);
       check($sformatf(
-            "field generator spc %0d: %0d instances, %0d errors", build.spc, instances, errors),
-            instances > 200 && errors > 20);
+            "field generator spc %0d: %0d instances (%0d with a reference), %0d errors",
+            build.spc,
+            instances,
+            bist.tree_references,
+            errors
+            ), instances > 200 && errors > 20 && bist.tree_references > 100);
+    endfunction
+
+    // Slot 0 over one period of seed 1, against the reference script
+    function automatic void field_signature(lvt_build_t build, bit [31:0] expected);
+      lvt_model_bist bist;
+      lvt_model_lfsr generator;
+      lvt_model_misr misr;
+      fe_lane_t lanes[$];
+      fe_marker_t markers[$];
+      int unsigned lane_index[$];
+      bit [31:0] words[$];
+      bit [31:0] r;
+
+      bist = new(build);
+      bist.compact_lanes = 1;
+      generator = new(1, 9);
+      for (int n = 0; n < bist.config_words(); n++) words.push_back(generator.next());
+      bist.test_cfg = bist.decode_config(words);
+      generator = new(1, 4);
+      misr = new(bist.fe_width());
+      bist.open[0] = 0;
+      for (int w = 0; w < 512; w++) begin
+        r = generator.next();
+        bist.field_word(0, r, generator.next(), lanes, markers);
+        misr.take(bist.fe_vector(lanes, lane_index, markers));
+      end
+      check($sformatf("field generator spc %0d seed 1: signature %08h", build.spc, misr.signature()),
+            misr.signature() == expected && bist.unplaced_lanes == 0);
     endfunction
 
     // CONFIGURATION DECODER
@@ -186,8 +227,9 @@ module lvt_model_bist_test;
           cfg.branch_action[0][0] == ACT_ADVANCE &&
           cfg.branch_target[0][0] == build.num_states - 1 &&
           cfg.branch_index[0][0] == build.num_conditions - 1;
-      ok &= cfg.counter_limit[0] == 16 && cfg.timer_length[0] == build.spc + 255 &&
-          cfg.holdoff_length == build.spc + 255 && cfg.holdoff_events == 16;
+      ok &= cfg.counter_limit[0] == 16 &&
+          cfg.timer_length[0] == build.spc + 255 && cfg.holdoff_length == build.spc + 255 &&
+          cfg.holdoff_events == 16 && cfg.cond_top_and[0] && cfg.cond_slot_and[0][0];
       ok &= cfg.cond_slot_mask[0] == MaxSlots'((1 << build.num_slots) - 1);
       check($sformatf("configuration decoder spc %0d, all ones", build.spc), ok);
 
@@ -198,6 +240,68 @@ module lvt_model_bist_test;
           !cfg.cond_enable[0] && cfg.counter_limit[0] == 1 && cfg.timer_length[0] == build.spc &&
           cfg.holdoff_events == 1;
       check($sformatf("configuration decoder spc %0d, all zeros", build.spc), ok);
+    endfunction
+
+    // Crafted words against the reference script: sparse masks, range swap,
+    // occurrences, H(n) terms and the condition AND terms
+    function automatic void config_fields();
+      lvt_model_bist bist;
+      lvt_model_cfg cfg;
+      bit [31:0] words[$];
+      bit [31:0] comparators[4][3] = '{
+          '{32'h0000_F001, 32'h1234_5678, 32'h0F0F_FFFF},
+          '{32'h0000_7001, 32'h1234_5678, 32'hF0FF_0FFF},
+          '{32'h0007_3609, 32'h9000_0001, 32'h1000_0000},
+          '{32'h0000_1609, 32'h0000_0091, 32'h0000_0010}
+      };
+      int unsigned next;
+
+      bist = new(large_build);
+      for (int n = 0; n < bist.config_words(); n++) words.push_back(32'h0);
+      foreach (comparators[c, k]) words[3*c+k] = comparators[c][k];
+      next = NumComparators * 3 * large_build.num_slots;
+      words[next] = 32'h0000_FC0C;
+      words[next+1] = 32'h0000_5C04;
+      next += large_build.num_conditions + NumBranches * large_build.num_states;
+      words[next] = 32'h17C0_0F00;
+      words[next+1] = 32'h18C0_0F00;
+      words[next+2] = 32'h1740_0F00;
+      next += large_build.num_counters;
+      words[next] = 32'h26C0_FF00;
+      words[next+1] = 32'h27C0_FF00;
+      words[next+2] = 32'h17EF_0000;
+      cfg = bist.decode_config(words);
+
+      check("sparse mask, three rotations", cfg.cmp_b[0][0] == 32'h0f0f_0f0f);
+      check("sparse mask, one rotation", cfg.cmp_b[0][1] == 32'hf0f0_0f0f);
+      check("range swap", cfg.cmp_a[0][2] == 32'h1000_0000 && cfg.cmp_b[0][2] == 32'h9000_0001 &&
+                              cfg.cmp_occurrence[0][2] == 3 && cfg.cmp_occ_any[0][2]);
+      check("range kept", cfg.cmp_a[0][3] == 32'h91 && cfg.cmp_b[0][3] == 32'h10 &&
+                              cfg.cmp_occurrence[0][3] == 1 && !cfg.cmp_occ_any[0][3]);
+      check("condition AND terms", cfg.cond_top_and[0] && cfg.cond_slot_and[0][0] &&
+                                       cfg.cond_slot_and[0][1] && cfg.cond_slot_and[0][2] &&
+                                       cfg.cond_slot_and[0][3] && !cfg.cond_top_and[1] &&
+                                       cfg.cond_slot_and[1][0] && !cfg.cond_slot_and[1][1] &&
+                                       cfg.cond_slot_and[1][2] && !cfg.cond_slot_and[1][3]);
+      check("counter limits with H(24)", cfg.counter_limit[0] == 8388624 &&
+                                             cfg.counter_limit[1] == 16 &&
+                                             cfg.counter_limit[2] == 16);
+      check("timer lengths with H(39)", cfg.timer_length[0] == 64'd274877907215 &&
+                                            cfg.timer_length[1] == 271);
+      check("holdoff with H terms", cfg.holdoff_length == 8388624 &&
+                                        cfg.holdoff_events == 8388624);
+
+      // the holdoff word alone in the small build
+      bist = new(small_build);
+      words.delete();
+      for (int n = 0; n < bist.config_words(); n++) words.push_back(32'h0);
+      words[bist.config_words()-1] = 32'h26EF_FF00;
+      cfg = bist.decode_config(words);
+      check("holdoff H(39) with X[21]", cfg.holdoff_length == 64'd274877907207 &&
+                                            cfg.holdoff_events == 16);
+      words[bist.config_words()-1] = 32'h26CF_FF00;
+      cfg = bist.decode_config(words);
+      check("holdoff without X[21]", cfg.holdoff_length == 263 && cfg.holdoff_events == 16);
     endfunction
 
     // SESSIONS
@@ -212,12 +316,16 @@ module lvt_model_bist_test;
       // activity check runs ten periods.
       bist = new(build);
       activity = 0;
-      bist.tree_session(5, 40961);
-      if (bist.tree_periods == 11 && bist.tree_words == 40961)
+      bist.tree_session(5, 5121);
+      if (bist.tree_periods == 11 && bist.tree_words == 5121)
         activity = bist.tree_triggers + bist.tree_rearms;
       check($sformatf(
-            "tree session spc %0d: 11 periods, %0d triggers and re-arms", build.spc, activity),
-            activity > 0);
+            "tree session spc %0d: 11 periods, %0d triggers and re-arms, %0d comparator events, %0d overrun words",
+            build.spc,
+            activity,
+            bist.tree_events,
+            bist.tree_overruns
+            ), activity > 0 && bist.tree_events > 0);
       bist.tree_session(1, 5000);
       first = bist.sig_rec;
       bist.tree_session(1, 5000);
@@ -277,6 +385,9 @@ module lvt_model_bist_test;
       field_generator(small_build);
       config_decoder(large_build);
       config_decoder(small_build);
+      config_fields();
+      field_signature(large_build, 32'h16da_ed51);
+      field_signature(small_build, 32'h0f1c_6fdc);
       tree_sessions(large_build);
       tree_sessions(small_build);
       slot_sessions(large_build);
