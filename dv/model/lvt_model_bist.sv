@@ -112,6 +112,7 @@ class lvt_model_bist;
   longint unsigned tree_triggers;
   longint unsigned tree_rearms;
   longint unsigned tree_overruns;  // words with more than SeqSteps branches
+  longint tree_first_overrun;  // session word of the first, -1 for none
   longint unsigned tree_references;  // field generator instances with a reference
   longint unsigned tree_events;  // comparator events
   longint unsigned slot_lanes[MaxSlots];  // used lanes of the last SLOT session
@@ -695,6 +696,7 @@ class lvt_model_bist;
     end
     if (sequencer.stopped) begin
       result[27] = 1;
+      if (tree_overruns == 0) tree_first_overrun = tree_words;
       tree_overruns++;
     end
     result[43:28] = fold;
@@ -730,6 +732,7 @@ class lvt_model_bist;
     tree_triggers = 0;
     tree_rearms = 0;
     tree_overruns = 0;
+    tree_first_overrun = -1;
     tree_references = 0;
     tree_events = 0;
 

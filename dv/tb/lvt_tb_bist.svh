@@ -50,13 +50,16 @@
     longint unsigned refused_starts;
     longint unsigned refused_ctrl;
     int unsigned signature_errors;
+    longint unsigned tree_overrun_words;  // model words with record bit 27 over every TREE session
     bit refusal_expected;  // the next ARM must be refused by the commit checks
     int unsigned bisect[$];  // slots to narrow down after a mismatch
+    bit bisect_tree;
 
     function new(virtual lvt_tb_if vif, lvt_build_t build, longint unsigned max_clocks);
       super.new(vif, build, max_clocks);
       bist = new(build);
       bist.compact_lanes = $test$plusargs("BIST_COMPACT_LANES");
+      bist.occurrence_with_reference_only = $test$plusargs("BIST_REFERENCE_OCCURRENCE");
       bist_reset();
     endfunction
 
@@ -349,10 +352,18 @@
                        session_seed, session_length);
       if (session_tree) begin
         read(AddrBistSigRec, data);
-        $display("%s: record signature 0x%08h, model 0x%08h (%0d periods, %0d triggers, %0d re-arms, %0d overrun words), ended by clock %0d",
+        $display("%s: record signature 0x%08h, model 0x%08h (%0d periods, %0d triggers, %0d re-arms, %0d overrun words, %0d comparator events, %0d reference instances), ended by clock %0d",
                  name, data, bist.sig_rec, bist.tree_periods, bist.tree_triggers,
-                 bist.tree_rearms, bist.tree_overruns, end_clock - start_clock);
-        if (data != bist.sig_rec) signature_mismatch(name, "record", data, bist.sig_rec);
+                 bist.tree_rearms, bist.tree_overruns, bist.tree_events, bist.tree_references,
+                 end_clock - start_clock);
+        if (bist.tree_overruns > 0)
+          $display("  first overrun word is word %0d of the session", bist.tree_first_overrun);
+        tree_overrun_words += bist.tree_overruns;
+        if (data != bist.sig_rec) begin
+          signature_mismatch(name, "record", data, bist.sig_rec);
+          occurrence_check(data);
+          if ($test$plusargs("BISECT")) bisect_tree = 1;
+        end
         for (int s = 0; s < build.num_slots; s++) read(AddrBistSigFe0 + 12'(4 * s), data);
       end else begin
         for (int s = 0; s < build.num_slots; s++) begin
@@ -418,6 +429,45 @@
       probe.slot_session(cfg, seed, bad);
     endtask
 
+    // With +BISECT, a record mismatch is narrowed to the first word whose
+    // record vector differs, by shorter sessions of the same seed.
+    task bisect_record(bit [31:0] seed, int unsigned length);
+      int unsigned good;
+      int unsigned bad;
+      int unsigned middle;
+      bit [31:0] data;
+      lvt_model_bist probe;
+      good = 0;
+      bad  = length;
+      probe = new(build);
+      while (bad - good > 1) begin
+        middle = (good + bad) / 2;
+        set_session(1, seed, middle);
+        start();
+        wait_session();
+        read(AddrBistSigRec, data);
+        probe.tree_session(seed, middle);
+        if (data == probe.sig_rec) good = middle;
+        else bad = middle;
+      end
+      $display("record: first differing word is word %0d of the session (period %0d, word %0d of it)",
+               bad - 1, (bad - 1) / lvt_model_bist::PeriodWords,
+               (bad - 1) % lvt_model_bist::PeriodWords);
+    endtask
+
+    // On a record mismatch, tells whether the design takes the occurrence
+    // from Q[5] only for instances with a reference
+    function void occurrence_check(bit [31:0] seen);
+      lvt_model_bist other;
+      other = new(build);
+      other.occurrence_with_reference_only = !bist.occurrence_with_reference_only;
+      other.tree_session(session_seed, session_length);
+      $display("  with the Q[5] occurrence %s: model 0x%08h%s",
+               other.occurrence_with_reference_only ? "for reference instances only" :
+               "for every instance", other.sig_rec,
+               (other.sig_rec == seen) ? ", matches the design" : "");
+    endfunction
+
     // On a mismatch, tells whether the design packs used lanes from lane 0
     function void compact_check(int unsigned slot, bit [31:0] seen);
       lvt_model_bist other;
@@ -453,6 +503,10 @@
       after_session();
       foreach (bisect[i]) bisect_slot(bisect[i], seed, length);
       bisect.delete();
+      if (bisect_tree) begin
+        bisect_tree = 0;
+        bisect_record(seed, length);
+      end
     endtask
 
     // The engine is DISARMED with every slot IDLE, and software clears the
@@ -478,7 +532,8 @@
 
     function void bist_report();
       $display(
-          "self-test: %0d sessions, %0d signature mismatches, %0d session clocks, %0d port words offered during sessions, %0d refused STARTs, %0d refused CTRL writes",
-          sessions, signature_errors, session_clocks, port_offered, refused_starts, refused_ctrl);
+          "self-test: %0d sessions, %0d signature mismatches, %0d session clocks, %0d port words offered during sessions, %0d refused STARTs, %0d refused CTRL writes, %0d TREE words over %0d branches",
+          sessions, signature_errors, session_clocks, port_offered, refused_starts, refused_ctrl,
+          tree_overrun_words, SeqSteps);
     endfunction
   endclass

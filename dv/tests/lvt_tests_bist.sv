@@ -73,6 +73,10 @@
       $display("clock %0d: slots committed as%s", env.clock, proto_list(protos, build.num_slots));
     endtask
 
+    // Seed 34 is the first whose full TREE session has words over SeqSteps
+    // branches in both builds (4 in the large build, 1 in the small one).
+    localparam bit [31:0] OverrunSeed = 32'd34;
+
     function bit [31:0] draw_seed(int unsigned index);
       case (index)
         0: return 32'h1;
@@ -104,15 +108,26 @@
 
     // TREE sessions, one of the full 65,536 words and others that end
     // inside a period. A SLOT session goes first, and its signatures must
-    // survive every TREE session.
+    // survive every TREE session. Words over SeqSteps branches are rare in
+    // the test configurations, so the full session takes a seed for which
+    // the model has some, and the test fails without one.
     task bist_tree();
       int unsigned lengths[$];
+      bit [31:0] seeds[$];
+      bit [31:0] overrun_seed;
+      overrun_seed = plusarg("OVERRUN_SEED", OverrunSeed);
       commit_protocols(0, pick(0, 5));
       env.run_session(0, $urandom, pick(1000, 3000));
-      lengths = '{BistLenMax, 1, 4096, 4097, pick(2, 4095), pick(4098, 12287)};
-      if ($test$plusargs("SHORT")) lengths = '{4097, pick(2, 4095)};
-      foreach (lengths[k]) env.run_session(1, draw_seed(k), lengths[k]);
+      lengths = '{BistLenMax, 1, 512, 513, pick(2, 511), pick(1026, 1535)};
+      seeds = '{overrun_seed, draw_seed(1), draw_seed(2), draw_seed(0), $urandom, $urandom};
+      if ($test$plusargs("SHORT")) begin
+        lengths = '{513, pick(2, 511)};
+        seeds = '{draw_seed(0), $urandom};
+      end
+      foreach (lengths[k]) env.run_session(1, seeds[k], lengths[k]);
       env.bist_report();
+      if (!$test$plusargs("SHORT") && env.tree_overrun_words == 0)
+        env.error("no TREE word over SeqSteps branches in the model for these seeds");
     endtask
 
     // REGISTERS
