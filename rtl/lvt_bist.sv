@@ -57,7 +57,11 @@ module lvt_bist
     output holdoff_cfg_t                                          holdoff_cfg_o,
 
     // Tree and sequencer results
-    input logic       [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,         // cycle 9
+    input logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_event_i,  // cycle 8
+    input logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_level_i,
+    input logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,  // cycle 9
+    input logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_i,
+    input field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_i,
     input logic                                     seq_valid_i,    // cycle 11
     input arm_state_e                               arm_state_i,
     input logic       [        StateW-1:0]          state_i,
@@ -228,6 +232,7 @@ module lvt_bist
 
   // LINE AND FIELD GENERATORS
   logic period_start;
+  logic [NUM_SLOTS-1:0][NumComparators-1:0][ConfigIndexW-1:0] cmp_index;
 
   assign period_start = state_q == BIST_START || state_q == BIST_COMMIT;
 
@@ -254,6 +259,8 @@ module lvt_bist
         .seed_i     (gen_seed(bist_seed_i, GenField0 + s)),
         .clear_i    (period_start),
         .step_i     (word_pipe_q[6] && session_q == SESSION_TREE),
+        .cmp_cfg_i  (cmp_cfg_o[s]),
+        .cmp_index_i(cmp_index[s]),
         .lane_o     (fe_gen_lane_o[s]),
         .marker_o   (fe_gen_marker_o[s])
     );
@@ -285,7 +292,7 @@ module lvt_bist
 
   always_comb begin
     for (int unsigned q = 0; q < NumQualifiers; q++) begin
-      qual_valid_o[q] = qual_step && qual_gen_q[2*q] && qual_gen_q[2*q+1];
+      qual_valid_o[q] = qual_step && (qual_gen_q[2*q] || qual_gen_q[2*q+1]);
       qual_pos_o[q]   = qual_valid_o[q] ? PosW'(qual_gen_q[4+4*q+:SpcW]) : '0;
     end
   end
@@ -305,6 +312,7 @@ module lvt_bist
       .word_i       (config_gen_q),
       .last_o       (load_last),
       .cmp_cfg_o    (cmp_cfg_o),
+      .cmp_index_o  (cmp_index),
       .cond_cfg_o   (cond_cfg_o),
       .branch_cfg_o (branch_cfg_o),
       .counter_cfg_o(counter_cfg_o),
@@ -313,42 +321,89 @@ module lvt_bist
   );
 
   // RECORD MISR
-  logic [         1:0][SPC-1:0] fold_q;  // fire fold at cycles 10 and 11
-  logic [     SPC-1:0]          fold_d;
-  logic [RecMisrW-1:0]          record_v;
-  logic [RecMisrW-1:0]          rec_misr_q;
-  logic                         rec_take;
+  // Folds are delayed to cycle 11, where the sequencer result of the same word
+  // is taken. Comparator folds leave the tree one clock ahead of the others.
+  localparam int unsigned CmpFoldDelay = 3;
+  localparam int unsigned CondFoldDelay = 2;
 
+  typedef struct packed {
+    logic [SPC-1:0] cmp_event;
+    logic [SPC-1:0] cmp_level;
+  } cmp_fold_t;
+
+  typedef struct packed {
+    logic [SPC-1:0]     fire;
+    logic [SourceW-1:0] source;
+    logic [FieldW-1:0]  field;
+  } cond_fold_t;
+
+  cmp_fold_t                          cmp_fold_d;
+  cmp_fold_t  [ CmpFoldDelay-1:0]     cmp_fold_q;
+  cond_fold_t                         cond_fold_d;
+  cond_fold_t [CondFoldDelay-1:0]     cond_fold_q;
+  cmp_fold_t                          cmp_fold;
+  cond_fold_t                         cond_fold;
+  logic       [     RecMisrW-1:0]     record_v;
+  logic       [     RecMisrW-1:0]     rec_misr_q;
+  logic                               rec_take;
+
+  // comparator folds, cycle 8
   always_comb begin
-    fold_d = '0;
-    for (int unsigned k = 0; k < NUM_CONDITIONS; k++) begin
-      fold_d = fold_d ^ fire_i[k];
+    cmp_fold_d = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      for (int unsigned c = 0; c < NumComparators; c++) begin
+        cmp_fold_d.cmp_event = cmp_fold_d.cmp_event ^ cmp_event_i[s][c];
+        cmp_fold_d.cmp_level = cmp_fold_d.cmp_level ^ cmp_level_i[s][c];
+      end
     end
   end
 
+  // condition folds, cycle 9
   always_comb begin
-    record_v          = '0;
-    record_v[1:0]     = arm_state_i;
-    record_v[4:2]     = (arm_state_i == ARM_ARMED) ? state_i : '0;
-    record_v[5]       = trigger_i;
-    record_v[9:6]     = trigger_i ? trig_pos_i : '0;
-    record_v[12:10]   = trigger_i ? trig_state_i : '0;
-    record_v[15:13]   = trigger_i ? trig_source_i : '0;
-    record_v[21:16]   = trigger_i ? trig_field_i : FIELD_NONE;
-    record_v[22]      = rearm_i;
-    record_v[26:23]   = rearm_i ? rearm_pos_i : '0;
-    record_v[27]      = step_overrun_i;
-    record_v[28+:SPC] = fold_q[1];
+    cond_fold_d = '0;
+    for (int unsigned k = 0; k < NUM_CONDITIONS; k++) begin
+      cond_fold_d.fire = cond_fold_d.fire ^ fire_i[k];
+      for (int unsigned p = 0; p < SPC; p++) begin
+        if (fire_i[k][p]) begin
+          cond_fold_d.source = cond_fold_d.source ^ source_i[k][p];
+          cond_fold_d.field  = cond_fold_d.field ^ FieldW'(field_i[k][p]);
+        end
+      end
+    end
+  end
+
+  assign cmp_fold  = cmp_fold_q[CmpFoldDelay-1];
+  assign cond_fold = cond_fold_q[CondFoldDelay-1];
+
+  always_comb begin
+    record_v                         = '0;
+    record_v[1:0]                    = arm_state_i;
+    record_v[4:2]                    = (arm_state_i == ARM_ARMED) ? state_i : '0;
+    record_v[5]                      = trigger_i;
+    record_v[9:6]                    = trigger_i ? trig_pos_i : '0;
+    record_v[12:10]                  = trigger_i ? trig_state_i : '0;
+    record_v[15:13]                  = trigger_i ? trig_source_i : '0;
+    record_v[21:16]                  = trigger_i ? trig_field_i : FIELD_NONE;
+    record_v[22]                     = rearm_i;
+    record_v[26:23]                  = rearm_i ? rearm_pos_i : '0;
+    record_v[27]                     = step_overrun_i;
+    record_v[RecFireLsb+:SPC]        = cond_fold.fire;
+    record_v[RecSourceLsb+:SourceW]  = cond_fold.source;
+    record_v[RecFieldLsb+:FieldW]    = cond_fold.field;
+    record_v[RecEventLsb+:SPC]       = cmp_fold.cmp_event;
+    record_v[RecLevelLsb+:SPC]       = cmp_fold.cmp_level;
   end
 
   assign rec_take = word_pipe_q[11] && session_q == SESSION_TREE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fold_q     <= '0;
-      rec_misr_q <= '0;
+      cmp_fold_q  <= '0;
+      cond_fold_q <= '0;
+      rec_misr_q  <= '0;
     end else begin
-      fold_q <= {fold_q[0], fold_d};
+      cmp_fold_q  <= {cmp_fold_q[CmpFoldDelay-2:0], cmp_fold_d};
+      cond_fold_q <= {cond_fold_q[CondFoldDelay-2:0], cond_fold_d};
       if (state_q == BIST_START) begin
         rec_misr_q <= '0;
       end else if (rec_take) begin

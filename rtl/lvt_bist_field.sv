@@ -15,6 +15,8 @@ module lvt_bist_field
     input  logic       [          GenW-1:0] seed_i,
     input  logic                            clear_i,      // period start, no open instance
     input  logic                            step_i,       // session word at the register input
+    input  cmp_cfg_t   [NumComparators-1:0] cmp_cfg_i,    // test configuration of the slot
+    input  logic       [NumComparators-1:0][ConfigIndexW-1:0] cmp_index_i,
     output fe_lane_t   [DECISION_LANES-1:0] lane_o,
     output fe_marker_t [    NumMarkers-1:0] marker_o
 );
@@ -26,19 +28,22 @@ module lvt_bist_field
   localparam logic [PosW-1:0] LastMarkerPos = PosW'((Lanes - 1) * Spacing);
 
   logic        [      GenW-1:0] gen_q;
+  logic        [      GenW-1:0] gen_second;  // Q, the second word of the generator
   field_open_t                  open_q;
   field_open_t                  open_d;
 
   // WORD FROM THE GENERATOR
-  logic        [           1:0] used;
+  logic        [           1:0] used;  // lanes 0 to used-1
   logic                         start_present;
   logic        [           1:0] start_group;
   logic                         end_present;
   fe_lane_t    [     Lanes-1:0] lane;
   fe_marker_t  [NumMarkers-1:0] marker;
 
+  assign gen_second = gen_jump(gen_q);
+
   always_comb begin
-    used = (32'(gen_q[1:0]) > Lanes) ? 2'(Lanes) : gen_q[1:0];
+    used = (32'(gen_q[1:0]) + 1 > Lanes) ? 2'(Lanes) : gen_q[1:0] + 2'd1;
     start_group = (32'(gen_q[23:22]) > Lanes - 1) ? 2'(Lanes - 1) : gen_q[23:22];
     start_present = gen_q[20] && gen_q[21];
     end_present = start_present && gen_q[26] && (32'(start_group) < Lanes - 1);
@@ -61,19 +66,27 @@ module lvt_bist_field
   // A marker closes the open instance before the first lane at or after it.
   always_comb begin
     logic        [      GenW-1:0] r;
+    logic        [      GenW-1:0] q;
     field_open_t                  inst;
     logic        [NumMarkers-1:0] pending;
     logic        [      PosW-1:0] pos;
     logic        [   WeightW-1:0] width_m1;
     logic                         msb_first;
+    logic        [           1:0] k;
+    logic        [          31:0] ref_value;
+    logic                         flip;
 
     r = gen_q;
+    q = gen_second;
+    k = q[3:2];
     inst = open_q;
     pending = {marker[1].valid, marker[0].valid};
     lane = '0;
     pos = '0;
     width_m1 = '0;
     msb_first = 1'b0;
+    ref_value = '0;
+    flip = 1'b0;
 
     for (int unsigned i = 0; i < Lanes; i++) begin
       pos = PosW'(i * Spacing) + PosW'(r[14+2*i+:2]);
@@ -86,19 +99,30 @@ module lvt_bist_field
 
       if (i < 32'(used)) begin
         lane[i].first = !inst.open;
+
+        // open an instance, with or without a reference
         if (!inst.open) begin
-          inst.open       = 1'b1;
-          inst.entry      = r[30:28];
-          inst.occurrence = r[31];
-          inst.weight     = entry_msb_first(r[30:28]) ? entry_width_m1(r[30:28]) : '0;
+          inst.open      = 1'b1;
+          inst.reference = q[0] || q[1];
+          inst.ref_cmp   = k;
+          inst.ref_b     = q[4];
+          inst.entry     = (inst.reference && !cmp_index_i[k][3]) ? cmp_index_i[k][2:0]
+                                                                 : r[30:28];
+          inst.occurrence = (inst.reference && q[5]) ? cmp_cfg_i[k].occurrence[1:0]
+                                                     : {1'b0, r[31]};
+          inst.weight = entry_msb_first(inst.entry) ? entry_width_m1(inst.entry) : '0;
         end
         width_m1 = entry_width_m1(inst.entry);
         msb_first = entry_msb_first(inst.entry);
 
+        // bit value
+        ref_value = inst.ref_b ? cmp_cfg_i[inst.ref_cmp].b : cmp_cfg_i[inst.ref_cmp].a;
+        flip = r[2+i] && q[8+3*i] && q[9+3*i] && q[10+3*i];
+
         lane[i].valid = 1'b1;
         lane[i].field = entry_field(inst.entry);
         lane[i].occurrence = OccW'(inst.occurrence);
-        lane[i].value = r[2+i];
+        lane[i].value = inst.reference ? ref_value[inst.weight] ^ flip : r[2+i];
         lane[i].weight = inst.weight;
         lane[i].width_m1 = width_m1;
         lane[i].msb_first = msb_first;
@@ -131,7 +155,7 @@ module lvt_bist_field
       if (seed_load_i) begin
         gen_q <= seed_i;
       end else if (step_i) begin
-        gen_q <= gen_jump(gen_q);
+        gen_q <= gen_jump(gen_second);
       end
 
       if (clear_i) begin
@@ -148,6 +172,8 @@ module lvt_bist_field
   // ASSERTIONS
   `LVT_ASSERT(SeededNonZero, step_i |-> gen_q != '0)
   `LVT_ASSERT(NoStepWhileSeeding, !(seed_load_i && step_i))
+  `LVT_ASSERT(OpenWeightInWidth,
+              open_q.open |-> open_q.weight <= entry_width_m1(open_q.entry))
   for (genvar i = 1; i < Lanes; i++) begin : g_order
     `LVT_ASSERT(LanesOrdered,
                 lane_o[i].valid |-> lane_o[i-1].valid && lane_o[i-1].pos < lane_o[i].pos)

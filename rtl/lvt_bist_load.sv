@@ -20,6 +20,7 @@ module lvt_bist_load
     input logic [GenW-1:0] word_i,
     output logic last_o,  // load_i takes the last word
     output cmp_cfg_t [NUM_SLOTS-1:0][NumComparators-1:0] cmp_cfg_o,
+    output logic [NUM_SLOTS-1:0][NumComparators-1:0][ConfigIndexW-1:0] cmp_index_o,
     output cond_cfg_t [NUM_CONDITIONS-1:0] cond_cfg_o,
     output branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_o,
     output counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_o,
@@ -45,10 +46,23 @@ module lvt_bist_load
   localparam logic [CondW-1:0] TimerMask = CondW'(NUM_TIMERS - 1);
   localparam logic [MaxSlots-1:0] SlotMask = MaxSlots'((1 << NUM_SLOTS) - 1);
 
+  localparam int unsigned CounterHigh = 24;  // H(n) of limits and event counts
+  localparam int unsigned TimerHigh = 39;  // H(n) of lengths
+
   logic [IndexW-1:0] index_q;
-  logic [       1:0] mask_size_q;  // value mask of the comparator being loaded
   logic [      31:0] x;
+
+  // Comparator being loaded, from its X0 and X1
+  logic [       1:0] mask_size_q;
+  logic [       1:0] rotations_q;
+  logic              range_q;
+  logic              swap_q;
+  logic [      31:0] low_q;  // A after its mask
+
   logic [      31:0] value_mask;
+  logic [      31:0] sparse_mask;
+  logic [      31:0] high_masked;
+  logic              swap;
 
   assign x = word_i;
   assign last_o = load_i && index_q == IndexW'(NumWords - 1);
@@ -63,6 +77,7 @@ module lvt_bist_load
     end
   end
 
+  // COMPARATOR VALUES
   always_comb begin
     unique case (mask_size_q)
       2'd0: value_mask = 32'h0000_000F;
@@ -71,6 +86,31 @@ module lvt_bist_load
       default: value_mask = 32'hFFFF_FFFF;
     endcase
   end
+
+  // Mask kinds thin B out with rotated copies of X2, so that sparse masks occur.
+  always_comb begin
+    sparse_mask = '1;
+    if (!range_q) begin
+      if (rotations_q >= 2'd1) sparse_mask = sparse_mask & {x[7:0], x[31:8]};
+      if (rotations_q >= 2'd2) sparse_mask = sparse_mask & {x[15:0], x[31:16]};
+      if (rotations_q >= 2'd3) sparse_mask = sparse_mask & {x[23:0], x[31:24]};
+    end
+  end
+
+  assign high_masked = x & value_mask & sparse_mask;
+  assign swap = range_q && swap_q && low_q > high_masked;
+
+  // HIGH BIT TERMS
+  function automatic logic [TimeW-1:0] high_term(logic on, logic [5:0] exponent,
+                                                 int unsigned limit);
+    return (on && 32'(exponent) < limit) ? TimeW'(1) << exponent : '0;
+  endfunction
+
+  logic [LimitW-1:0] count_high;
+  logic [ TimeW-1:0] time_high;
+
+  assign count_high = LimitW'(high_term(x[22] && x[23], x[29:24], CounterHigh));
+  assign time_high  = high_term(x[22] && x[23], x[29:24], TimerHigh);
 
   // DECODED ITEMS
   cond_cfg_t    cond_item;
@@ -82,11 +122,11 @@ module lvt_bist_load
   always_comb begin
     cond_item           = '0;
     cond_item.enable    = x[0] || x[1];
-    cond_item.top_and   = x[2];
+    cond_item.top_and   = x[2] && x[3];
     cond_item.slot_mask = x[7:4] & SlotMask;
     cond_item.qual_mask = x[9:8];
-    cond_item.slot_and  = x[13:10] & SlotMask;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      cond_item.slot_and[s] = x[10+s] && x[14+s%2];
       cond_item.cmp_mask[s] = x[16+4*s+:4];
     end
   end
@@ -110,21 +150,21 @@ module lvt_bist_load
     counter_item       = '0;
     counter_item.state = x[2:0] & StateMask;
     counter_item.cond  = x[6:4] & CondMask;
-    counter_item.limit = LimitW'(x[11:8]) + 1'b1;
+    counter_item.limit = LimitW'(x[11:8]) + 1'b1 + count_high;
   end
 
   always_comb begin
     timer_item        = '0;
     timer_item.state  = x[2:0] & StateMask;
-    timer_item.length = TimeW'(SPC) + TimeW'(x[15:8]);
+    timer_item.length = TimeW'(SPC) + TimeW'(x[15:8]) + time_high;
   end
 
   always_comb begin
     holdoff_item           = '0;
     holdoff_item.by_events = x[0];
     holdoff_item.cond      = x[6:4] & CondMask;
-    holdoff_item.length    = TimeW'(SPC) + TimeW'(x[15:8]);
-    holdoff_item.events    = LimitW'(x[19:16]) + 1'b1;
+    holdoff_item.length    = TimeW'(SPC) + TimeW'(x[15:8]) + (x[21] ? time_high : '0);
+    holdoff_item.events    = LimitW'(x[19:16]) + 1'b1 + (x[21] ? count_high : '0);
   end
 
   // ITEM REGISTERS
@@ -133,7 +173,12 @@ module lvt_bist_load
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_size_q   <= '0;
+      rotations_q   <= '0;
+      range_q       <= 1'b0;
+      swap_q        <= 1'b0;
+      low_q         <= '0;
       cmp_cfg_o     <= '0;
+      cmp_index_o   <= '0;
       cond_cfg_o    <= '0;
       branch_cfg_o  <= '0;
       counter_cfg_o <= '0;
@@ -144,18 +189,24 @@ module lvt_bist_load
         for (int unsigned c = 0; c < NumComparators; c++) begin
           if (32'(index_q) == 3 * (s * NumComparators + c)) begin
             mask_size_q <= x[13:12];
+            rotations_q <= x[15:14];
+            range_q <= x[3];
+            swap_q <= x[16];
             cmp_cfg_o[s][c].enable <= x[0] || x[1];
             cmp_cfg_o[s][c].kind <= cmp_kind_e'(x[3:2]);
             cmp_cfg_o[s][c].field <= config_field(x[7:4]);
-            cmp_cfg_o[s][c].occ_any <= x[8];
-            cmp_cfg_o[s][c].occurrence <= OccW'(x[10:9]);
+            cmp_cfg_o[s][c].occ_any <= x[8] || x[18];
+            cmp_cfg_o[s][c].occurrence <= OccW'({x[10] && x[17], x[9]});
             cmp_cfg_o[s][c].format <= x[11];
+            cmp_index_o[s][c] <= x[7:4];
           end
           if (32'(index_q) == 3 * (s * NumComparators + c) + 1) begin
+            low_q <= x & value_mask;
             cmp_cfg_o[s][c].a <= x & value_mask;
           end
           if (32'(index_q) == 3 * (s * NumComparators + c) + 2) begin
-            cmp_cfg_o[s][c].b <= x & value_mask;
+            cmp_cfg_o[s][c].a <= swap ? high_masked : low_q;
+            cmp_cfg_o[s][c].b <= swap ? low_q : high_masked;
           end
         end
       end
@@ -180,5 +231,11 @@ module lvt_bist_load
   // ASSERTIONS
   `LVT_ASSERT(IndexInRange, 32'(index_q) < NumWords)
   `LVT_ASSERT(ClearNotWhileLoading, !(clear_i && load_i))
+  for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_check_counter
+    `LVT_ASSERT(CounterLimitInRange,
+                counter_cfg_o[k].limit <= LimitMax)
+  end
+  `LVT_ASSERT(HoldoffEventsInRange,
+              holdoff_cfg_o.events <= LimitMax)
 
 endmodule

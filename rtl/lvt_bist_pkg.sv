@@ -31,14 +31,21 @@ package lvt_bist_pkg;
 
   // COMPRESSORS AND SIGNATURES
   localparam logic [7:0] MisrTaps = 8'h1B;
-  localparam int unsigned RecMisrW = 64;
+  localparam int unsigned RecMisrW = 96;
   localparam int unsigned SigW = 32;
   localparam logic [SigW-1:0] SigTaps = 32'h04C1_1DB7;
 
+  // Record vector fields
+  localparam int unsigned RecFireLsb = 28;
+  localparam int unsigned RecSourceLsb = 44;
+  localparam int unsigned RecFieldLsb = 47;
+  localparam int unsigned RecEventLsb = 53;
+  localparam int unsigned RecLevelLsb = 69;
+
   // SESSION
   localparam int unsigned LengthW = 17;
-  localparam int unsigned PeriodWords = 4096;
-  localparam int unsigned PeriodCountW = 13;
+  localparam int unsigned PeriodWords = 512;
+  localparam int unsigned PeriodCountW = $clog2(PeriodWords + 1);
 
   typedef enum logic [0:0] {
     SESSION_SLOT = 1'b0,
@@ -65,11 +72,16 @@ package lvt_bist_pkg;
   } fe_mode_e;
 
   // FIELD GENERATOR
+  localparam int unsigned ConfigIndexW = 4;  // field index X0[7:4] of a test comparator
+
   // Open field instance of one slot
   typedef struct packed {
     logic               open;
     logic [2:0]         entry;
-    logic               occurrence;
+    logic [1:0]         occurrence;
+    logic               reference;   // bits follow a comparator value
+    logic [1:0]         ref_cmp;
+    logic               ref_b;       // B (1) or A (0) of that comparator
     logic [WeightW-1:0] weight;      // weight of the next bit
   } field_open_t;
 

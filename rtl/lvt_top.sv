@@ -299,6 +299,8 @@ module lvt_top
   logic      [NUM_CONDITIONS-1:0][SPC-1:0]              fire;
   logic      [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source;
   field_id_e [NUM_CONDITIONS-1:0][SPC-1:0]              field;
+  logic      [     NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_event;
+  logic      [     NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_level;
 
   lvt_tree #(
       .NUM_SLOTS     (NUM_SLOTS),
@@ -320,7 +322,9 @@ module lvt_top
       .tag_o        (tree_tag),
       .fire_o       (fire),
       .source_o     (source),
-      .field_o      (field)
+      .field_o      (field),
+      .cmp_event_o  (cmp_event),
+      .cmp_level_o  (cmp_level)
   );
 
   // SEQUENCER
@@ -448,7 +452,11 @@ module lvt_top
       .counter_cfg_o  (test_counter_cfg),
       .timer_cfg_o    (test_timer_cfg),
       .holdoff_cfg_o  (test_holdoff_cfg),
+      .cmp_event_i    (cmp_event),
+      .cmp_level_i    (cmp_level),
       .fire_i         (fire),
+      .source_i       (source),
+      .field_i        (field),
       .seq_valid_i    (seq_tag.valid),
       .arm_state_i    (arm_state),
       .state_i        (seq_state),

@@ -24,7 +24,9 @@ module lvt_tree
     output word_tag_t tag_o,
     output logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_o,
     output logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_o,
-    output field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_o
+    output field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_o,
+    output logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_event_o,  // for the self-test
+    output logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_level_o
 );
 
   `include "lvt_assert.svh"
@@ -55,6 +57,9 @@ module lvt_tree
       assign cmp_field[s][c] = cmp_cfg_i[s][c].field;
     end
   end
+
+  assign cmp_event_o = cmp_event;
+  assign cmp_level_o = cmp_level;
 
   // QUALIFIER EVENTS
   logic [NumQualifiers-1:0][SPC-1:0] qual_d;
