@@ -224,7 +224,10 @@ the specification states. In a TREE session the field, qualifier and
 configuration generators feed the model's comparators, conditions and
 sequencer through a lane-level entry, each period starting as a commit of its
 decoded test configuration, and the record MISR takes the sequencer result
-of every word.
+and the fire, source, field, comparator event and comparator level folds of
+every word. The model counts the words that would take more than four
+branches (record bit 27), the comparator events and the field generator
+instances with a reference, and the testbench prints them per session.
 
 We place a lane by the decision that made it, so lane ``i`` holds the field
 bit of the word's decision ``i``, and a UART false start takes a lane of its
@@ -235,6 +238,12 @@ sessions of the same seed until it finds the first word whose field-event
 vector differs, and the model prints the lines, bit timing, decisions, lanes
 and markers of the last words before it.
 
+On a record mismatch the testbench prints the signature under the other
+reading of ``Q[5]`` (see the readings below), and with ``+BISECT`` it
+narrows the mismatch to the first differing word of the session in the same
+way. ``+TREE_SEED=n +TREE_LENGTH=n`` makes ``bist_tree`` run that one TREE
+session after its SLOT session.
+
 The model checks are:
 
 ==========================  ==================================================================
@@ -243,16 +252,23 @@ Check                       Expected values
 generator words             the first four words of generators 0, 4, 8 and 9 for seed 1, and
                             the start from ``C(i)`` when the seed cancels it, from
                             ``dv/model/test/lvt_bist_reference.py``
-compressors                 MISR state and signature of fixed vector sequences at widths 64,
+compressors                 MISR state and signature of fixed vector sequences at widths 96,
                             98 and 134, from the same script
 sizes                       field-event vector width (134, 98) and configuration words
                             (95, 48)
 field generator             4,000 words per build: lanes in their position ranges, markers on
                             the lane grid, each instance's weights in arrival order with
-                            ``first`` and ``last`` where they belong, and errors present
+                            ``first`` and ``last`` where they belong, and errors and
+                            instances with a reference present
+field-event stream          signature of slot 0's field-event vectors over 512 words of seed
+                            1 in each build, with the comparators of the seed's first test
+                            configuration as references, from the same script
 configuration decoder       all-ones and all-zeros words decode to the widest and the
-                            narrowest test configuration
-TREE session                triggers and re-arms over 11 periods, the same signature for the
+                            narrowest test configuration, and crafted words give the sparse
+                            masks, the range swap, the occurrence terms, the condition AND
+                            terms and the ``H(n)`` terms that the same script computes
+TREE session                triggers, re-arms and comparator events over 11 periods
+                            (5,121 words), the same signature for the
                             same seed and length, and a different one for one word less or
                             another seed
 SLOT session                UART, SPI, CAN and I2C slots give lanes or markers and a nonzero
@@ -275,9 +291,12 @@ bist_slot   three protocol sets committed before their sessions, covering UART, 
             word settings, and four SLOT sessions per set (1 word, up to 300, up to
             6,000 and up to 20,000 words) with seeds 1, ``C(0)``, all ones and random
             ones
-bist_tree   one SLOT session, then TREE sessions of 65,536, 1, 4,096 and 4,097 words,
+bist_tree   one SLOT session, then TREE sessions of 65,536, 1, 512 and 513 words,
             one inside the first period and one inside the third, with the SLOT
-            signatures read back unchanged after each of them
+            signatures read back unchanged after each of them. The full session
+            runs seed 34, the first seed with words over four branches in both
+            builds (4 in the large build and 1 in the small one by the model), and
+            the test fails when the model counts none over its sessions
 bist_apb    reset values of every self-test register, RW fields with strobes and
             reserved bits, writes to RO and W1 registers ignored, unmapped addresses
             in the block answering ``pslverr_o``, START refused for lengths 0, 65,537
@@ -298,6 +317,11 @@ Where the specification left a value open when the tests were written, they take
 
 - The arm state and sequencer state in STATUS during a session are printed
   once and not compared.
+- ``Q[5]`` of the field generator gives the occurrence of every instance
+  opened in the word, with or without a reference, because the ``R[31]``
+  row names no reference and the reference bullets leave the occurrence
+  out. ``+BIST_REFERENCE_OCCURRENCE`` takes it for instances with a reference
+  only.
 - Words of a session set no ERROR bit. After each session ERROR is read,
   printed when it differs from the model, and cleared, but not compared.
 - The signature registers of slots that the small build lacks answer
@@ -315,8 +339,8 @@ bist_tree   16.7 s          3.1 s
 bist_apb    23.4 s          4.9 s
 ==========  ==============  ==============
 
-``dv/model/test/run.sh`` builds and runs both model checks in 69 s and 167 s in two
-runs on the shared machine.
+``dv/model/test/run.sh`` builds and runs both model checks in 53 s on the
+shared machine.
 
 Unit testbenches
 ----------------

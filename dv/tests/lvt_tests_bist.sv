@@ -124,9 +124,15 @@
         lengths = '{513, pick(2, 511)};
         seeds = '{draw_seed(0), $urandom};
       end
+
+      // one session to reproduce a mismatch
+      if ($test$plusargs("TREE_LENGTH=")) begin
+        lengths = '{plusarg("TREE_LENGTH", 1)};
+        seeds = '{plusarg("TREE_SEED", 1)};
+      end
       foreach (lengths[k]) env.run_session(1, seeds[k], lengths[k]);
       env.bist_report();
-      if (!$test$plusargs("SHORT") && env.tree_overrun_words == 0)
+      if (lengths.size() == 6 && env.tree_overrun_words == 0)
         env.error("no TREE word over SeqSteps branches in the model for these seeds");
     endtask
 
