@@ -505,7 +505,7 @@ class lvt_model_bist;
     int unsigned width;
     int unsigned applied;
     int unsigned marker_pos[NumMarkers];
-    int unsigned reference;
+    int unsigned reference_index;
     bit [31:0] x0;
     bit flip;
     fe_lane_t lane;
@@ -514,9 +514,9 @@ class lvt_model_bist;
     lanes.delete();
     markers.delete();
     used = (r[1:0] + 1 < lanes_per_word) ? r[1:0] + 1 : lanes_per_word;
-    reference = q[3:2];
-    x0 = test_x0[s][reference];
-    g0   = (r[23:22] < lanes_per_word - 1) ? r[23:22] : lanes_per_word - 1;
+    reference_index = q[3:2];
+    x0 = test_x0[s][reference_index];
+    g0 = (r[23:22] < lanes_per_word - 1) ? r[23:22] : lanes_per_word - 1;
 
     // markers
     if (r[20] && r[21]) begin
@@ -555,8 +555,9 @@ class lvt_model_bist;
         open_entry[s] = (open_reference[s] && !x0[7]) ? x0[6:4] : r[30:28];
         open_occurrence[s] = r[31];
         if (q[5] && (open_reference[s] || !occurrence_with_reference_only))
-          open_occurrence[s] = test_cfg.cmp_occurrence[s][reference];
-        open_value[s] = q[4] ? test_cfg.cmp_b[s][reference] : test_cfg.cmp_a[s][reference];
+          open_occurrence[s] = test_cfg.cmp_occurrence[s][reference_index];
+        open_value[s] = q[4] ? test_cfg.cmp_b[s][reference_index] :
+            test_cfg.cmp_a[s][reference_index];
         open_count[s] = 0;
         lane.first = 1;
         if (open_reference[s]) tree_references++;

@@ -205,8 +205,8 @@ module lvt_model_bist_test;
         bist.field_word(0, r, generator.next(), lanes, markers);
         misr.take(bist.fe_vector(lanes, lane_index, markers));
       end
-      check($sformatf("field generator spc %0d seed 1: signature %08h", build.spc, misr.signature()),
-            misr.signature() == expected && bist.unplaced_lanes == 0);
+      check($sformatf("field generator spc %0d seed 1: signature %08h", build.spc, misr.signature()
+            ), misr.signature() == expected && bist.unplaced_lanes == 0);
     endfunction
 
     // CONFIGURATION DECODER
@@ -263,7 +263,7 @@ module lvt_model_bist_test;
       words[next] = 32'h0000_FC0C;
       words[next+1] = 32'h0000_5C04;
       next += large_build.num_conditions + NumBranches * large_build.num_states;
-      words[next] = 32'h17C0_0F00;
+      words[next]   = 32'h17C0_0F00;
       words[next+1] = 32'h18C0_0F00;
       words[next+2] = 32'h1740_0F00;
       next += large_build.num_counters;
@@ -274,22 +274,25 @@ module lvt_model_bist_test;
 
       check("sparse mask, three rotations", cfg.cmp_b[0][0] == 32'h0f0f_0f0f);
       check("sparse mask, one rotation", cfg.cmp_b[0][1] == 32'hf0f0_0f0f);
-      check("range swap", cfg.cmp_a[0][2] == 32'h1000_0000 && cfg.cmp_b[0][2] == 32'h9000_0001 &&
+      check("range swap",
+            cfg.cmp_a[0][2] == 32'h1000_0000 && cfg.cmp_b[0][2] == 32'h9000_0001 &&
                               cfg.cmp_occurrence[0][2] == 3 && cfg.cmp_occ_any[0][2]);
-      check("range kept", cfg.cmp_a[0][3] == 32'h91 && cfg.cmp_b[0][3] == 32'h10 &&
+      check("range kept",
+            cfg.cmp_a[0][3] == 32'h91 && cfg.cmp_b[0][3] == 32'h10 &&
                               cfg.cmp_occurrence[0][3] == 1 && !cfg.cmp_occ_any[0][3]);
-      check("condition AND terms", cfg.cond_top_and[0] && cfg.cond_slot_and[0][0] &&
+      check("condition AND terms",
+            cfg.cond_top_and[0] && cfg.cond_slot_and[0][0] &&
                                        cfg.cond_slot_and[0][1] && cfg.cond_slot_and[0][2] &&
                                        cfg.cond_slot_and[0][3] && !cfg.cond_top_and[1] &&
                                        cfg.cond_slot_and[1][0] && !cfg.cond_slot_and[1][1] &&
                                        cfg.cond_slot_and[1][2] && !cfg.cond_slot_and[1][3]);
-      check("counter limits with H(24)", cfg.counter_limit[0] == 8388624 &&
+      check("counter limits with H(24)",
+            cfg.counter_limit[0] == 8388624 &&
                                              cfg.counter_limit[1] == 16 &&
                                              cfg.counter_limit[2] == 16);
-      check("timer lengths with H(39)", cfg.timer_length[0] == 64'd274877907215 &&
-                                            cfg.timer_length[1] == 271);
-      check("holdoff with H terms", cfg.holdoff_length == 8388624 &&
-                                        cfg.holdoff_events == 8388624);
+      check("timer lengths with H(39)",
+            cfg.timer_length[0] == 64'd274877907215 && cfg.timer_length[1] == 271);
+      check("holdoff with H terms", cfg.holdoff_length == 8388624 && cfg.holdoff_events == 8388624);
 
       // the holdoff word alone in the small build
       bist = new(small_build);
@@ -297,8 +300,8 @@ module lvt_model_bist_test;
       for (int n = 0; n < bist.config_words(); n++) words.push_back(32'h0);
       words[bist.config_words()-1] = 32'h26EF_FF00;
       cfg = bist.decode_config(words);
-      check("holdoff H(39) with X[21]", cfg.holdoff_length == 64'd274877907207 &&
-                                            cfg.holdoff_events == 16);
+      check("holdoff H(39) with X[21]",
+            cfg.holdoff_length == 64'd274877907207 && cfg.holdoff_events == 16);
       words[bist.config_words()-1] = 32'h26CF_FF00;
       cfg = bist.decode_config(words);
       check("holdoff without X[21]", cfg.holdoff_length == 263 && cfg.holdoff_events == 16);
