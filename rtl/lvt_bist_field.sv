@@ -155,7 +155,7 @@ module lvt_bist_field
       if (seed_load_i) begin
         gen_q <= seed_i;
       end else if (step_i) begin
-        gen_q <= gen_jump(gen_second);
+        gen_q <= gen_double_jump(gen_q);
       end
 
       if (clear_i) begin

@@ -88,13 +88,45 @@ package lvt_bist_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   // STEP FUNCTIONS
-  function automatic logic [GenW-1:0] gen_jump(logic [GenW-1:0] state);
+  // A jump of many steps is a fixed linear map, so each bit is written as one
+  // XOR over the state bits that reach it. Chaining single steps would leave
+  // one XOR level per step on the path.
+  function automatic logic [GenW-1:0][GenW-1:0] jump_rows(int unsigned steps);
+    logic [GenW-1:0][GenW-1:0] rows;
+    logic [GenW-1:0] column;
+    rows = '0;
+    for (int unsigned j = 0; j < GenW; j++) begin
+      column = GenW'(1) << j;
+      for (int unsigned step = 0; step < steps; step++) begin
+        column = (column >> 1) ^ (column[0] ? GenTaps : '0);
+      end
+      for (int unsigned i = 0; i < GenW; i++) begin
+        rows[i][j] = column[i];
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam logic [GenW-1:0][GenW-1:0] JumpRows = jump_rows(GenJump);
+  localparam logic [GenW-1:0][GenW-1:0] DoubleJumpRows = jump_rows(2 * GenJump);
+
+  function automatic logic [GenW-1:0] gen_map(logic [GenW-1:0][GenW-1:0] rows,
+                                              logic [GenW-1:0] state);
     logic [GenW-1:0] next;
-    next = state;
-    for (int unsigned step = 0; step < GenJump; step++) begin
-      next = (next >> 1) ^ (next[0] ? GenTaps : '0);
+    for (int unsigned i = 0; i < GenW; i++) begin
+      next[i] = ^(state & rows[i]);
     end
     return next;
+  endfunction
+
+  // one word served
+  function automatic logic [GenW-1:0] gen_jump(logic [GenW-1:0] state);
+    return gen_map(JumpRows, state);
+  endfunction
+
+  // two words served, R and Q of a field generator
+  function automatic logic [GenW-1:0] gen_double_jump(logic [GenW-1:0] state);
+    return gen_map(DoubleJumpRows, state);
   endfunction
 
   function automatic logic [GenW-1:0] gen_seed(logic [GenW-1:0] seed, int unsigned index);

@@ -86,7 +86,28 @@ package bist_tb_pkg;
     int unsigned entry;
     int unsigned occurrence;
     int          weight;
+    bit          reference;
+    int unsigned ref_cmp;
+    bit          ref_b;
   } instance_t;
+
+  // Test comparator as the field generator sees it
+  typedef struct {
+    bit [31:0]   a;
+    bit [31:0]   b;
+    int unsigned occurrence;
+    bit [3:0]    index;  // X0[7:4]
+  } ref_cmp_t;
+
+  // H(n) of the test configurations
+  function automatic longint unsigned high_bit(bit [31:0] x, int unsigned n);
+    if (x[22] && x[23] && x[29:24] < n) return 64'd1 << x[29:24];
+    return 0;
+  endfunction
+
+  function automatic bit [31:0] rotate_right(bit [31:0] x, int unsigned n);
+    return (x >> n) | (x << (32 - n));
+  endfunction
 
   // Ids of the Field ids table
   function automatic bit known_field(field_id_e id);

@@ -21,6 +21,8 @@ module tb_bist
   localparam int unsigned NumWords = 3 * NS * NumComparators + NC + NUM_STATES * NumBranches
                                      + NUM_COUNTERS + NUM_TIMERS + 1;
   localparam int unsigned Depth = 12;
+  localparam int unsigned PeriodWords = 512;
+  localparam int unsigned RecW = 96;
 
   // DUT
   logic clk;
@@ -56,7 +58,11 @@ module tb_bist
   counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg;
   timer_cfg_t [NUM_TIMERS-1:0] timer_cfg;
   holdoff_cfg_t holdoff_cfg;
+  logic [NS-1:0][NumComparators-1:0][SPC-1:0] cmp_event;
+  logic [NS-1:0][NumComparators-1:0][SPC-1:0] cmp_level;
   logic [NC-1:0][SPC-1:0] fire;
+  logic [NC-1:0][SPC-1:0][SourceW-1:0] source;
+  field_id_e [NC-1:0][SPC-1:0] field;
   logic seq_valid;
   arm_state_e arm_state;
   logic [StateW-1:0] seq_state;
@@ -119,7 +125,11 @@ module tb_bist
       .counter_cfg_o(counter_cfg),
       .timer_cfg_o(timer_cfg),
       .holdoff_cfg_o(holdoff_cfg),
+      .cmp_event_i(cmp_event),
+      .cmp_level_i(cmp_level),
       .fire_i(fire),
+      .source_i(source),
+      .field_i(field),
       .seq_valid_i(seq_valid),
       .arm_state_i(arm_state),
       .state_i(seq_state),
@@ -171,6 +181,11 @@ module tb_bist
   bit [31:0] ref_sig_rec;
   bit word_hist[Depth];  // session word at cycle k
   bit [NC-1:0][SPC-1:0] fire_hist[3];
+  bit [NC-1:0][SPC-1:0][SourceW-1:0] source_hist[3];
+  field_id_e [NC-1:0][SPC-1:0] field_hist[3];
+  bit [NS-1:0][NumComparators-1:0][SPC-1:0] event_hist[4];
+  bit [NS-1:0][NumComparators-1:0][SPC-1:0] level_hist[4];
+  ref_cmp_t ref_cmp[NS][NumComparators];
   fe_lane_t [NS-1:0][NL-1:0] expect_lane;
   fe_marker_t [NS-1:0][NumMarkers-1:0] expect_marker;
   bit expect_gen_valid;
@@ -221,6 +236,7 @@ module tb_bist
   function automatic void field_word(int unsigned s, output fe_lane_t [NL-1:0] lanes,
                                      output fe_marker_t [NumMarkers-1:0] markers);
     bit [31:0] r;
+    bit [31:0] q;
     int unsigned used;
     int lane_at[SPC];
     int marker_at[SPC];
@@ -228,12 +244,13 @@ module tb_bist
     bit m1;
     int unsigned g0;
     r = ref_field_gen[s];
+    q = lfsr_word(r);
     lanes = '0;
     markers = '0;
     foreach (lane_at[p]) lane_at[p] = -1;
     foreach (marker_at[p]) marker_at[p] = 0;
 
-    used = (r[1:0] > NL) ? NL : r[1:0];
+    used = (r[1:0] + 1 > NL) ? NL : r[1:0] + 1;
     for (int unsigned i = 0; i < used; i++) lane_at[i*Spacing+((r>>(14+2*i))&3)] = i;
 
     m0 = r[20] && r[21];
@@ -264,10 +281,20 @@ module tb_bist
         bit msb;
         i = lane_at[p];
         if (!ref_open[s].open) begin
+          int unsigned k;
+          k = q[3:2];
           ref_open[s].open = 1'b1;
+          ref_open[s].reference = q[1:0] != 0;
+          ref_open[s].ref_cmp = k;
+          ref_open[s].ref_b = q[4];
           ref_open[s].entry = r[30:28];
           ref_open[s].occurrence = r[31];
-          ref_open[s].weight = table_msb(r[30:28]) ? table_width(r[30:28]) - 1 : 0;
+          if (ref_open[s].reference) begin
+            if (!ref_cmp[s][k].index[3]) ref_open[s].entry = ref_cmp[s][k].index[2:0];
+            if (q[5]) ref_open[s].occurrence = ref_cmp[s][k].occurrence;
+          end
+          ref_open[s].weight = table_msb(ref_open[s].entry) ? table_width(ref_open[s].entry) - 1
+                                                            : 0;
           lanes[i].first = 1'b1;
         end
         width = table_width(ref_open[s].entry);
@@ -275,7 +302,16 @@ module tb_bist
         lanes[i].valid = 1'b1;
         lanes[i].field = table_field(ref_open[s].entry);
         lanes[i].occurrence = OccW'(ref_open[s].occurrence);
-        lanes[i].value = r[2+i];
+        if (ref_open[s].reference) begin
+          bit [31:0] value;
+          bit flip;
+          value = ref_open[s].ref_b ? ref_cmp[s][ref_open[s].ref_cmp].b
+                                    : ref_cmp[s][ref_open[s].ref_cmp].a;
+          flip = r[2+i] & q[8+3*i] & q[9+3*i] & q[10+3*i];
+          lanes[i].value = value[ref_open[s].weight] ^ flip;
+        end else begin
+          lanes[i].value = r[2+i];
+        end
         lanes[i].weight = WeightW'(ref_open[s].weight);
         lanes[i].width_m1 = WeightW'(width - 1);
         lanes[i].msb_first = msb;
@@ -289,7 +325,7 @@ module tb_bist
         else ref_open[s].weight += msb ? -1 : 1;
       end
     end
-    ref_field_gen[s] = lfsr_word(r);
+    ref_field_gen[s] = lfsr_word(q);
   endfunction
 
   // Lane rules of the field-event word
@@ -386,20 +422,39 @@ module tb_bist
       for (int unsigned c = 0; c < NumComparators; c++) begin
         cmp_cfg_t want;
         bit [31:0] x0;
+        bit [31:0] x2;
         bit [31:0] mask;
+        bit [31:0] sparse;
+        bit range;
         x0 = words[n];
+        x2 = words[n+2];
         mask = (x0[13:12] == 0) ? 32'hF : (x0[13:12] == 1) ? 32'hFF :
             (x0[13:12] == 2) ? 32'hFFFF : 32'hFFFF_FFFF;
+        range = x0[3:2] inside {2, 3};
+        sparse = '1;
+        if (!range) begin
+          for (int unsigned t = 1; t <= x0[15:14]; t++) sparse &= rotate_right(x2, 8 * t);
+        end
         want = '0;
         want.enable = x0[0] | x0[1];
         want.kind = cmp_kind_e'(x0[3:2]);
         want.field = config_field(x0[7:4]);
-        want.occ_any = x0[8];
-        want.occurrence = OccW'(x0[10:9]);
+        want.occ_any = x0[8] | x0[18];
+        want.occurrence = OccW'({x0[10] & x0[17], x0[9]});
         want.format = x0[11];
         want.a = words[n+1] & mask;
-        want.b = words[n+2] & mask;
+        want.b = x2 & mask & sparse;
+        if (range && x0[16] && want.a > want.b) begin
+          bit [31:0] low;
+          low = want.a;
+          want.a = want.b;
+          want.b = low;
+        end
         n += 3;
+        ref_cmp[s][c].a = want.a;
+        ref_cmp[s][c].b = want.b;
+        ref_cmp[s][c].occurrence = want.occurrence;
+        ref_cmp[s][c].index = x0[7:4];
         check(cmp_cfg[s][c] == want, $sformatf("comparator %0d.%0d %h want %h", s, c,
                                                cmp_cfg[s][c], want));
         check(known_field(cmp_cfg[s][c].field), "comparator field outside the table");
@@ -411,11 +466,11 @@ module tb_bist
       x = words[n++];
       want = '0;
       want.enable = x[0] | x[1];
-      want.top_and = x[2];
+      want.top_and = x[2] & x[3];
       want.qual_mask = x[9:8];
       for (int unsigned s = 0; s < NS; s++) begin
         want.slot_mask[s] = x[4+s];
-        want.slot_and[s] = x[10+s];
+        want.slot_and[s] = x[10+s] & x[14+s%2];
         want.cmp_mask[s] = 4'((x >> (16 + 4 * s)) & 32'hF);
       end
       check(cond_cfg[k] == want, $sformatf("condition %0d %h want %h", k, cond_cfg[k], want));
@@ -451,7 +506,7 @@ module tb_bist
       x = words[n++];
       want.state = StateW'(x[2:0] % NUM_STATES);
       want.cond = CondW'(x[6:4] % NC);
-      want.limit = LimitW'(x[11:8] + 1);
+      want.limit = LimitW'(x[11:8] + 1 + high_bit(x, 24));
       check(counter_cfg[k] == want, $sformatf("counter %0d %h want %h", k, counter_cfg[k], want));
       check(counter_cfg[k].limit >= 1 && counter_cfg[k].limit <= (1 << 24) &&
             counter_cfg[k].state < NUM_STATES && counter_cfg[k].cond < NC,
@@ -462,7 +517,7 @@ module tb_bist
       bit [31:0] x;
       x = words[n++];
       want.state = StateW'(x[2:0] % NUM_STATES);
-      want.length = TimeW'(SPC + x[15:8]);
+      want.length = TimeW'(SPC + x[15:8] + high_bit(x, 39));
       check(timer_cfg[k] == want, $sformatf("timer %0d %h want %h", k, timer_cfg[k], want));
       check(timer_cfg[k].length >= SPC && timer_cfg[k].state < NUM_STATES,
             "timer outside the commit ranges");
@@ -473,10 +528,11 @@ module tb_bist
       x = words[n++];
       want.by_events = x[0];
       want.cond = CondW'(x[6:4] % NC);
-      want.length = TimeW'(SPC + x[15:8]);
-      want.events = LimitW'(x[19:16] + 1);
+      want.length = TimeW'(SPC + x[15:8] + (x[21] ? high_bit(x, 39) : 0));
+      want.events = LimitW'(x[19:16] + 1 + (x[21] ? high_bit(x, 24) : 0));
       check(holdoff_cfg == want, $sformatf("holdoff %h want %h", holdoff_cfg, want));
-      check(holdoff_cfg.length >= SPC && holdoff_cfg.events >= 1 && holdoff_cfg.cond < NC,
+      check(holdoff_cfg.length >= SPC && holdoff_cfg.events >= 1 &&
+            holdoff_cfg.events <= (1 << 24) && holdoff_cfg.cond < NC,
             "holdoff outside the commit ranges");
     end
     check(n == NumWords, $sformatf("configuration words %0d, the build takes %0d", n, NumWords));
@@ -533,7 +589,7 @@ module tb_bist
     end
     check(bist_done && bist_end && bist_busy, "session did not end with done, end and busy");
     check(session_words == length, $sformatf("%0d words, expected %0d", session_words, length));
-    commits = tree ? 1 + (length + 4095) / 4096 : 1;
+    commits = tree ? 1 + (length + PeriodWords - 1) / PeriodWords : 1;
     check(session_commits == commits, $sformatf("%0d commits, expected %0d", session_commits,
                                                 commits));
     for (int unsigned s = 0; s < NS; s++) begin
@@ -542,7 +598,7 @@ module tb_bist
       check(sig_fe[s] == ref_sig_fe[s], $sformatf("slot %0d signature %h want %h", s, sig_fe[s],
                                                   ref_sig_fe[s]));
     end
-    ref_sig_rec = tree ? signature(ref_rec_misr, 64) : before_rec;
+    ref_sig_rec = tree ? signature(ref_rec_misr, RecW) : before_rec;
     check(sig_rec == ref_sig_rec, $sformatf("record signature %h want %h", sig_rec, ref_sig_rec));
     $display("bist %s length %0d seed %h: %0d clocks, record %h, slot 0 %h",
              tree ? "TREE" : "SLOT", length, seed, clocks + 1, sig_rec, sig_fe[0]);
@@ -558,8 +614,15 @@ module tb_bist
     if (rst_n) begin
       for (int k = Depth - 1; k > 0; k--) word_hist[k] = word_hist[k-1];
       word_hist[0] = test_word;
-      fire_hist[2] = fire_hist[1];
-      fire_hist[1] = fire_hist[0];
+      for (int k = 2; k > 0; k--) begin
+        fire_hist[k] = fire_hist[k-1];
+        source_hist[k] = source_hist[k-1];
+        field_hist[k] = field_hist[k-1];
+      end
+      for (int k = 3; k > 0; k--) begin
+        event_hist[k] = event_hist[k-1];
+        level_hist[k] = level_hist[k-1];
+      end
 
       if (test_word) begin
         session_words++;
@@ -595,7 +658,7 @@ module tb_bist
         for (int unsigned q = 0; q < NumQualifiers; q++) begin
           bit v;
           int unsigned at;
-          v = ref_qual_gen[2*q] & ref_qual_gen[2*q+1];
+          v = ref_qual_gen[2*q] | ref_qual_gen[2*q+1];
           at = ((ref_qual_gen >> (4 + 4 * q)) & 15) % SPC;
           check(qual_valid[q] == v && (!v || qual_pos[q] == PosW'(at)),
                 $sformatf("qualifier %0d %0d/%0d", q, qual_valid[q], qual_pos[q]));
@@ -666,8 +729,24 @@ module tb_bist
       rearm = $urandom_range(0, 3) == 0;
       rearm_pos = PosW'($urandom);
       step_overrun = $urandom_range(0, 7) == 0;
-      for (int unsigned k = 0; k < NC; k++) fire[k] = SPC'($urandom);
+      for (int unsigned k = 0; k < NC; k++) begin
+        fire[k] = SPC'($urandom);
+        for (int unsigned p = 0; p < SPC; p++) begin
+          source[k][p] = SourceW'($urandom);
+          field[k][p] = field_id_e'($urandom);
+        end
+      end
+      for (int unsigned s = 0; s < NS; s++) begin
+        for (int unsigned c = 0; c < NumComparators; c++) begin
+          cmp_event[s][c] = SPC'($urandom);
+          cmp_level[s][c] = SPC'($urandom);
+        end
+      end
       fire_hist[0] = fire;
+      source_hist[0] = source;
+      field_hist[0] = field;
+      event_hist[0] = cmp_event;
+      level_hist[0] = cmp_level;
 
       // cycle 6, MISR input of the SLOT session
       if (word_hist[6] && !session_kind) begin
@@ -696,7 +775,37 @@ module tb_bist
         if (rearm) v[26:23] = rearm_pos;
         v[27] = step_overrun;
         for (int unsigned p = 0; p < SPC; p++) v[28+p] = fold[p];
-        ref_rec_misr = misr_step(ref_rec_misr, v, 64);
+        begin
+          bit [2:0] source_fold;
+          bit [5:0] field_fold;
+          bit [SPC-1:0] event_fold;
+          bit [SPC-1:0] level_fold;
+          source_fold = 0;
+          field_fold = 0;
+          event_fold = 0;
+          level_fold = 0;
+          for (int unsigned k = 0; k < NC; k++) begin
+            for (int unsigned p = 0; p < SPC; p++) begin
+              if (fire_hist[2][k][p]) begin
+                source_fold ^= source_hist[2][k][p];
+                field_fold ^= field_hist[2][k][p];
+              end
+            end
+          end
+          for (int unsigned s = 0; s < NS; s++) begin
+            for (int unsigned c = 0; c < NumComparators; c++) begin
+              event_fold ^= event_hist[3][s][c];
+              level_fold ^= level_hist[3][s][c];
+            end
+          end
+          v[46:44] = source_fold;
+          v[52:47] = field_fold;
+          for (int unsigned p = 0; p < SPC; p++) begin
+            v[53+p] = event_fold[p];
+            v[69+p] = level_fold[p];
+          end
+        end
+        ref_rec_misr = misr_step(ref_rec_misr, v, RecW);
       end
     end
   end
@@ -718,6 +827,10 @@ module tb_bist
     dec_lane = '0;
     dec_marker = '0;
     fire = '0;
+    source = '0;
+    field = '{default: FIELD_NONE};
+    cmp_event = '0;
+    cmp_level = '0;
     seq_valid = 1'b0;
     arm_state = ARM_DISARMED;
     seq_state = '0;
@@ -735,7 +848,16 @@ module tb_bist
     probe_normal_next = 1'b0;
     expect_gen_valid = 1'b0;
     foreach (word_hist[k]) word_hist[k] = 1'b0;
-    foreach (fire_hist[k]) fire_hist[k] = '0;
+    foreach (fire_hist[k]) begin
+      fire_hist[k] = '0;
+      source_hist[k] = '0;
+      field_hist[k] = '{default: FIELD_NONE};
+    end
+    foreach (event_hist[k]) begin
+      event_hist[k] = '0;
+      level_hist[k] = '0;
+    end
+    foreach (ref_cmp[s, c]) ref_cmp[s][c] = '{default: 0};
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -748,7 +870,9 @@ module tb_bist
     end
     if (test == "all" || test == "tree") begin
       run_session(1'b1, 1, 32'h1);
-      run_session(1'b1, 4096 + 300, seed * 32'h0303_0303 + 32'h8765_4321);
+      run_session(1'b1, 4 * PeriodWords + 300, seed * 32'h0303_0303 + 32'h8765_4321);
+      run_session(1'b1, PeriodWords, seed * 32'h0505_0505 + 32'h0F0F_1234);
+      run_session(1'b1, PeriodWords + 1, seed + 32'h1111_2222);
       run_session(1'b1, 50, gen_offset(9));
     end
     if (test == "full") begin
