@@ -62,17 +62,17 @@ module lvt_bist
     input logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,  // cycle 9
     input logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_i,
     input field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_i,
-    input logic                                     seq_valid_i,    // cycle 11
-    input arm_state_e                               arm_state_i,
-    input logic       [        StateW-1:0]          state_i,
-    input logic                                     trigger_i,
-    input logic       [          PosW-1:0]          trig_pos_i,
-    input logic       [        StateW-1:0]          trig_state_i,
-    input logic       [       SourceW-1:0]          trig_source_i,
-    input field_id_e                                trig_field_i,
-    input logic                                     rearm_i,
-    input logic       [          PosW-1:0]          rearm_pos_i,
-    input logic                                     step_overrun_i
+    input logic seq_valid_i,  // cycle 11
+    input arm_state_e arm_state_i,
+    input logic [StateW-1:0] state_i,
+    input logic trigger_i,
+    input logic [PosW-1:0] trig_pos_i,
+    input logic [StateW-1:0] trig_state_i,
+    input logic [SourceW-1:0] trig_source_i,
+    input field_id_e trig_field_i,
+    input logic rearm_i,
+    input logic [PosW-1:0] rearm_pos_i,
+    input logic step_overrun_i
 );
 
   `include "lvt_assert.svh"
@@ -337,15 +337,15 @@ module lvt_bist
     logic [FieldW-1:0]  field;
   } cond_fold_t;
 
-  cmp_fold_t                          cmp_fold_d;
-  cmp_fold_t  [ CmpFoldDelay-1:0]     cmp_fold_q;
-  cond_fold_t                         cond_fold_d;
-  cond_fold_t [CondFoldDelay-1:0]     cond_fold_q;
-  cmp_fold_t                          cmp_fold;
-  cond_fold_t                         cond_fold;
-  logic       [     RecMisrW-1:0]     record_v;
-  logic       [     RecMisrW-1:0]     rec_misr_q;
-  logic                               rec_take;
+  cmp_fold_t                      cmp_fold_d;
+  cmp_fold_t  [ CmpFoldDelay-1:0] cmp_fold_q;
+  cond_fold_t                     cond_fold_d;
+  cond_fold_t [CondFoldDelay-1:0] cond_fold_q;
+  cmp_fold_t                      cmp_fold;
+  cond_fold_t                     cond_fold;
+  logic       [     RecMisrW-1:0] record_v;
+  logic       [     RecMisrW-1:0] rec_misr_q;
+  logic                           rec_take;
 
   // comparator folds, cycle 8
   always_comb begin
@@ -376,22 +376,22 @@ module lvt_bist
   assign cond_fold = cond_fold_q[CondFoldDelay-1];
 
   always_comb begin
-    record_v                         = '0;
-    record_v[1:0]                    = arm_state_i;
-    record_v[4:2]                    = (arm_state_i == ARM_ARMED) ? state_i : '0;
-    record_v[5]                      = trigger_i;
-    record_v[9:6]                    = trigger_i ? trig_pos_i : '0;
-    record_v[12:10]                  = trigger_i ? trig_state_i : '0;
-    record_v[15:13]                  = trigger_i ? trig_source_i : '0;
-    record_v[21:16]                  = trigger_i ? trig_field_i : FIELD_NONE;
-    record_v[22]                     = rearm_i;
-    record_v[26:23]                  = rearm_i ? rearm_pos_i : '0;
-    record_v[27]                     = step_overrun_i;
-    record_v[RecFireLsb+:SPC]        = cond_fold.fire;
-    record_v[RecSourceLsb+:SourceW]  = cond_fold.source;
-    record_v[RecFieldLsb+:FieldW]    = cond_fold.field;
-    record_v[RecEventLsb+:SPC]       = cmp_fold.cmp_event;
-    record_v[RecLevelLsb+:SPC]       = cmp_fold.cmp_level;
+    record_v                        = '0;
+    record_v[1:0]                   = arm_state_i;
+    record_v[4:2]                   = (arm_state_i == ARM_ARMED) ? state_i : '0;
+    record_v[5]                     = trigger_i;
+    record_v[9:6]                   = trigger_i ? trig_pos_i : '0;
+    record_v[12:10]                 = trigger_i ? trig_state_i : '0;
+    record_v[15:13]                 = trigger_i ? trig_source_i : '0;
+    record_v[21:16]                 = trigger_i ? trig_field_i : FIELD_NONE;
+    record_v[22]                    = rearm_i;
+    record_v[26:23]                 = rearm_i ? rearm_pos_i : '0;
+    record_v[27]                    = step_overrun_i;
+    record_v[RecFireLsb+:SPC]       = cond_fold.fire;
+    record_v[RecSourceLsb+:SourceW] = cond_fold.source;
+    record_v[RecFieldLsb+:FieldW]   = cond_fold.field;
+    record_v[RecEventLsb+:SPC]      = cmp_fold.cmp_event;
+    record_v[RecLevelLsb+:SPC]      = cmp_fold.cmp_level;
   end
 
   assign rec_take = word_pipe_q[11] && session_q == SESSION_TREE;

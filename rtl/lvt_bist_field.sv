@@ -6,19 +6,19 @@ module lvt_bist_field
     parameter int unsigned SPC            = 16,
     parameter int unsigned DECISION_LANES = 3
 ) (
-    input  logic                            clk_i,
+    input logic clk_i,
     // Assertions use rst_ni in disable iff, which lint counts as a synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                            rst_ni,
+    input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                            seed_load_i,
-    input  logic       [          GenW-1:0] seed_i,
-    input  logic                            clear_i,      // period start, no open instance
-    input  logic                            step_i,       // session word at the register input
-    input  cmp_cfg_t   [NumComparators-1:0] cmp_cfg_i,    // test configuration of the slot
-    input  logic       [NumComparators-1:0][ConfigIndexW-1:0] cmp_index_i,
-    output fe_lane_t   [DECISION_LANES-1:0] lane_o,
-    output fe_marker_t [    NumMarkers-1:0] marker_o
+    input logic seed_load_i,
+    input logic [GenW-1:0] seed_i,
+    input logic clear_i,  // period start, no open instance
+    input logic step_i,  // session word at the register input
+    input cmp_cfg_t [NumComparators-1:0] cmp_cfg_i,  // test configuration of the slot
+    input logic [NumComparators-1:0][ConfigIndexW-1:0] cmp_index_i,
+    output fe_lane_t [DECISION_LANES-1:0] lane_o,
+    output fe_marker_t [NumMarkers-1:0] marker_o
 );
 
   `include "lvt_assert.svh"
@@ -102,14 +102,12 @@ module lvt_bist_field
 
         // open an instance, with or without a reference
         if (!inst.open) begin
-          inst.open      = 1'b1;
+          inst.open = 1'b1;
           inst.reference = q[0] || q[1];
-          inst.ref_cmp   = k;
-          inst.ref_b     = q[4];
-          inst.entry     = (inst.reference && !cmp_index_i[k][3]) ? cmp_index_i[k][2:0]
-                                                                 : r[30:28];
-          inst.occurrence = (inst.reference && q[5]) ? cmp_cfg_i[k].occurrence[1:0]
-                                                     : {1'b0, r[31]};
+          inst.ref_cmp = k;
+          inst.ref_b = q[4];
+          inst.entry = (inst.reference && !cmp_index_i[k][3]) ? cmp_index_i[k][2:0] : r[30:28];
+          inst.occurrence = (inst.reference && q[5]) ? cmp_cfg_i[k].occurrence[1:0] : {1'b0, r[31]};
           inst.weight = entry_msb_first(inst.entry) ? entry_width_m1(inst.entry) : '0;
         end
         width_m1 = entry_width_m1(inst.entry);
@@ -172,8 +170,7 @@ module lvt_bist_field
   // ASSERTIONS
   `LVT_ASSERT(SeededNonZero, step_i |-> gen_q != '0)
   `LVT_ASSERT(NoStepWhileSeeding, !(seed_load_i && step_i))
-  `LVT_ASSERT(OpenWeightInWidth,
-              open_q.open |-> open_q.weight <= entry_width_m1(open_q.entry))
+  `LVT_ASSERT(OpenWeightInWidth, open_q.open |-> open_q.weight <= entry_width_m1(open_q.entry))
   for (genvar i = 1; i < Lanes; i++) begin : g_order
     `LVT_ASSERT(LanesOrdered,
                 lane_o[i].valid |-> lane_o[i-1].valid && lane_o[i-1].pos < lane_o[i].pos)

@@ -232,10 +232,8 @@ module lvt_bist_load
   `LVT_ASSERT(IndexInRange, 32'(index_q) < NumWords)
   `LVT_ASSERT(ClearNotWhileLoading, !(clear_i && load_i))
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_check_counter
-    `LVT_ASSERT(CounterLimitInRange,
-                counter_cfg_o[k].limit <= LimitMax)
+    `LVT_ASSERT(CounterLimitInRange, counter_cfg_o[k].limit <= LimitMax)
   end
-  `LVT_ASSERT(HoldoffEventsInRange,
-              holdoff_cfg_o.events <= LimitMax)
+  `LVT_ASSERT(HoldoffEventsInRange, holdoff_cfg_o.events <= LimitMax)
 
 endmodule
