@@ -334,10 +334,13 @@ ran (Verilator 5.052, ``-O1``):
 ==========  ==============  ==============
 Run         Large           Small
 ==========  ==============  ==============
-bist_slot   8.0 s           1.5 s
-bist_tree   16.7 s          3.1 s
-bist_apb    23.4 s          4.9 s
+bist_slot   9.3 s           2.0 s
+bist_tree   22.6 s          5.2 s
+bist_apb    25.8 s          5.8 s
 ==========  ==============  ==============
+
+The ``bist_tree`` times are those of failing runs, which run the model's
+session again under the other ``Q[5]`` reading after each mismatch.
 
 ``dv/model/test/run.sh`` builds and runs both model checks in 53 s on the
 shared machine.
