@@ -31,14 +31,21 @@ package lvt_bist_pkg;
 
   // COMPRESSORS AND SIGNATURES
   localparam logic [7:0] MisrTaps = 8'h1B;
-  localparam int unsigned RecMisrW = 64;
+  localparam int unsigned RecMisrW = 96;
   localparam int unsigned SigW = 32;
   localparam logic [SigW-1:0] SigTaps = 32'h04C1_1DB7;
 
+  // Record vector fields
+  localparam int unsigned RecFireLsb = 28;
+  localparam int unsigned RecSourceLsb = 44;
+  localparam int unsigned RecFieldLsb = 47;
+  localparam int unsigned RecEventLsb = 53;
+  localparam int unsigned RecLevelLsb = 69;
+
   // SESSION
   localparam int unsigned LengthW = 17;
-  localparam int unsigned PeriodWords = 4096;
-  localparam int unsigned PeriodCountW = 13;
+  localparam int unsigned PeriodWords = 512;
+  localparam int unsigned PeriodCountW = $clog2(PeriodWords + 1);
 
   typedef enum logic [0:0] {
     SESSION_SLOT = 1'b0,
@@ -65,24 +72,61 @@ package lvt_bist_pkg;
   } fe_mode_e;
 
   // FIELD GENERATOR
+  localparam int unsigned ConfigIndexW = 4;  // field index X0[7:4] of a test comparator
+
   // Open field instance of one slot
   typedef struct packed {
     logic               open;
     logic [2:0]         entry;
-    logic               occurrence;
+    logic [1:0]         occurrence;
+    logic               reference;   // bits follow a comparator value
+    logic [1:0]         ref_cmp;
+    logic               ref_b;       // B (1) or A (0) of that comparator
     logic [WeightW-1:0] weight;      // weight of the next bit
   } field_open_t;
 
   /* verilator lint_on UNUSEDPARAM */
 
   // STEP FUNCTIONS
-  function automatic logic [GenW-1:0] gen_jump(logic [GenW-1:0] state);
+  // A jump of many steps is a fixed linear map, so each bit is written as one
+  // XOR over the state bits that reach it. Chaining single steps would leave
+  // one XOR level per step on the path.
+  function automatic logic [GenW-1:0][GenW-1:0] jump_rows(int unsigned steps);
+    logic [GenW-1:0][GenW-1:0] rows;
+    logic [GenW-1:0] column;
+    rows = '0;
+    for (int unsigned j = 0; j < GenW; j++) begin
+      column = GenW'(1) << j;
+      for (int unsigned step = 0; step < steps; step++) begin
+        column = (column >> 1) ^ (column[0] ? GenTaps : '0);
+      end
+      for (int unsigned i = 0; i < GenW; i++) begin
+        rows[i][j] = column[i];
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam logic [GenW-1:0][GenW-1:0] JumpRows = jump_rows(GenJump);
+  localparam logic [GenW-1:0][GenW-1:0] DoubleJumpRows = jump_rows(2 * GenJump);
+
+  function automatic logic [GenW-1:0] gen_map(logic [GenW-1:0][GenW-1:0] rows,
+                                              logic [GenW-1:0] state);
     logic [GenW-1:0] next;
-    next = state;
-    for (int unsigned step = 0; step < GenJump; step++) begin
-      next = (next >> 1) ^ (next[0] ? GenTaps : '0);
+    for (int unsigned i = 0; i < GenW; i++) begin
+      next[i] = ^(state & rows[i]);
     end
     return next;
+  endfunction
+
+  // one word served
+  function automatic logic [GenW-1:0] gen_jump(logic [GenW-1:0] state);
+    return gen_map(JumpRows, state);
+  endfunction
+
+  // two words served, R and Q of a field generator
+  function automatic logic [GenW-1:0] gen_double_jump(logic [GenW-1:0] state);
+    return gen_map(DoubleJumpRows, state);
   endfunction
 
   function automatic logic [GenW-1:0] gen_seed(logic [GenW-1:0] seed, int unsigned index);
