@@ -107,7 +107,7 @@ module lvt_bist_field
           inst.ref_cmp = k;
           inst.ref_b = q[4];
           inst.entry = (inst.reference && !cmp_index_i[k][3]) ? cmp_index_i[k][2:0] : r[30:28];
-          inst.occurrence = (inst.reference && q[5]) ? cmp_cfg_i[k].occurrence[1:0] : {1'b0, r[31]};
+          inst.occurrence = q[5] ? cmp_cfg_i[k].occurrence[1:0] : {1'b0, r[31]};
           inst.weight = entry_msb_first(inst.entry) ? entry_width_m1(inst.entry) : '0;
         end
         width_m1 = entry_width_m1(inst.entry);

@@ -288,10 +288,9 @@ module tb_bist
           ref_open[s].ref_cmp = k;
           ref_open[s].ref_b = q[4];
           ref_open[s].entry = r[30:28];
-          ref_open[s].occurrence = r[31];
-          if (ref_open[s].reference) begin
-            if (!ref_cmp[s][k].index[3]) ref_open[s].entry = ref_cmp[s][k].index[2:0];
-            if (q[5]) ref_open[s].occurrence = ref_cmp[s][k].occurrence;
+          ref_open[s].occurrence = q[5] ? ref_cmp[s][k].occurrence : r[31];
+          if (ref_open[s].reference && !ref_cmp[s][k].index[3]) begin
+            ref_open[s].entry = ref_cmp[s][k].index[2:0];
           end
           ref_open[s].weight = table_msb(ref_open[s].entry) ? table_width(ref_open[s].entry) - 1
                                                             : 0;
