@@ -44,12 +44,17 @@ OP_OR2, OP_NOR2 = OP_CODES['OR2'], OP_CODES['NOR2']
 OP_XOR2, OP_XNOR2 = OP_CODES['XOR2'], OP_CODES['XNOR2']
 OP_MUX21 = OP_CODES['MUX21']
 
-# Tree outputs are 2 clocks after the word's tree input, sequencer outputs 4.
+# Comparator outputs are 1 clock after the word's tree input, condition outputs 2 and
+# sequencer outputs 4.
+CMP_LATENCY = 1
 TREE_LATENCY = 2
 SEQ_LATENCY = 4
 SAMPLE_TREE = 1
 SAMPLE_SEQ = 2
 SAMPLE_ALL = 4
+SAMPLE_CMP = 8
+LATENCY = {SAMPLE_CMP: CMP_LATENCY, SAMPLE_TREE: TREE_LATENCY, SAMPLE_SEQ: SEQ_LATENCY}
+RECORD_WIDTH = 96
 
 
 # SIMULATION KERNEL
@@ -504,6 +509,18 @@ def signature_terms(netlist):
     for p in range(spc):
         fires = [po('fire_o', c * spc + p) for c in range(patterns.NUM_CONDITIONS)]
         terms.append((SAMPLE_TREE, fires, -1, -1, 28 + p))
+    cells = [c * spc + p for c in range(patterns.NUM_CONDITIONS) for p in range(spc)]
+    for b in range(3):
+        terms.append((SAMPLE_TREE, [po('source_o', 3 * cell + b) for cell in cells], -1, -1, 44 + b))
+    for b in range(6):
+        terms.append((SAMPLE_TREE, [po('field_o', 6 * cell + b) for cell in cells], -1, -1, 47 + b))
+    comparators = patterns.NUM_SLOTS * patterns.NUM_COMPARATORS
+    for p in range(spc):
+        events = [po('cmp_event_o', u * spc + p) for u in range(comparators)]
+        terms.append((SAMPLE_CMP, events, -1, -1, 53 + p))
+    for p in range(spc):
+        levels = [po('cmp_level_o', u * spc + p) for u in range(comparators)]
+        terms.append((SAMPLE_CMP, levels, -1, -1, 69 + p))
 
     # Word valid at both outputs, watched in the good machine only
     terms.append((SAMPLE_ALL, [po('tree_tag_o', 3)], -1, -1, -1))
@@ -523,11 +540,13 @@ def term_arrays(terms):
 
 
 def misr_signature(vectors):
+    top = RECORD_WIDTH - 1
+    mask = (1 << RECORD_WIDTH) - 1
     state = 0
     for v in vectors:
-        state = ((state << 1) ^ (0x1B if state >> 63 else 0) ^ v) & 0xFFFF_FFFF_FFFF_FFFF
+        state = ((state << 1) ^ (0x1B if state >> top else 0) ^ v) & mask
     signature = 0
-    for i in range(63, -1, -1):
+    for i in range(top, -1, -1):
         bit = (state >> i) & 1
         top = signature >> 31
         signature = (((signature << 1) | bit) ^ (0x04C1_1DB7 if top else 0)) & 0xFFFF_FFFF
@@ -546,6 +565,7 @@ class Runner:
         for clock in stimulus.word_clock:
             self.sample[clock + TREE_LATENCY] |= SAMPLE_TREE
             self.sample[clock + SEQ_LATENCY] |= SAMPLE_SEQ
+            self.sample[clock + CMP_LATENCY] |= SAMPLE_CMP
         self.good = np.zeros((clocks, len(self.terms)), dtype=np.uint8)
 
     def run(self, group, first, last, pi_state, record=None):
@@ -572,7 +592,7 @@ class Runner:
             for j, term in enumerate(self.terms):
                 if term[0] == SAMPLE_ALL:
                     continue
-                sample_clock = clock + (TREE_LATENCY if term[0] == SAMPLE_TREE else SEQ_LATENCY)
+                sample_clock = clock + LATENCY[term[0]]
                 v |= int(record[sample_clock, j]) << term[4]
             vectors.append(v)
         return vectors
@@ -681,6 +701,43 @@ def fault_simulation(runner, classes, group_words, first_window, log):
     return detected_at, pending, profile
 
 
+def parallel_fault_simulation(runner, classes, group_words, first_window, jobs, log):
+    """Splits the faults over forked workers, each with fault dropping of its own."""
+    if jobs <= 1 or len(classes) <= group_words * 64:
+        started = time.process_time()
+        detected_at, pending, _ = fault_simulation(runner, classes, group_words, first_window, log)
+        return detected_at, pending, time.process_time() - started
+    import multiprocessing
+    parts = [list(range(j, len(classes), jobs)) for j in range(jobs)]
+    context = multiprocessing.get_context('fork')
+    queue = context.Queue()
+
+    def worker(index, members):
+        started = time.process_time()
+        subset = [classes[m] for m in members]
+        found, left, _ = fault_simulation(runner, subset, group_words, first_window,
+                                          lambda text: log(f'job {index}: {text}'))
+        queue.put((index, {members[k]: v for k, v in found.items()},
+                   [members[k] for k in left], time.process_time() - started))
+
+    processes = [context.Process(target=worker, args=(j, part)) for j, part in enumerate(parts)]
+    for process in processes:
+        process.start()
+    detected_at = {}
+    pending = []
+    cpu_seconds = 0.0
+    for _ in processes:
+        _, found, left, cpu = queue.get()
+        detected_at.update(found)
+        pending += left
+        cpu_seconds += cpu
+    for process in processes:
+        process.join()
+        if process.exitcode != 0:
+            raise SystemExit(f'fault simulation worker failed with exit code {process.exitcode}')
+    return detected_at, sorted(pending), cpu_seconds
+
+
 def wilson(hits, total, z=1.96):
     if total == 0:
         return 0.0, 0.0
@@ -700,6 +757,7 @@ def main():
     parser.add_argument('--group-words', type=int, default=32)
     parser.add_argument('--first-window', type=int, default=512)
     parser.add_argument('--target', type=float, default=90.0)
+    parser.add_argument('--jobs', type=int, default=1, help='forked fault simulation workers')
     parser.add_argument('--stream', help='tree and sequencer inputs dumped by tb_stream')
     parser.add_argument('--check-faults', type=int, default=4)
     parser.add_argument('--check-clocks', type=int, default=112)
@@ -733,12 +791,12 @@ def main():
     for v in vectors:
         key = (v & 3, (v >> 2) & 7)
         states[key] = states.get(key, 0) + 1
-    log(f'good machine activity: {sum(1 for v in vectors if v >> 28)} words with a fire, '
+    log(f'good machine activity: {sum(1 for v in vectors if (v >> 28) & 0xFFFF)} words with a fire, '
         f'{sum(1 for v in vectors if v >> 5 & 1)} triggers, '
         f'{sum(1 for v in vectors if v >> 22 & 1)} re-arms, '
         f'{sum(1 for v in vectors if v >> 27 & 1)} step overruns, '
         f'{len(states)} arm and sequencer states seen')
-    log(f'good machine: {good_seconds:.1f} s, record MISR {state:#018x}, '
+    log(f'good machine: {good_seconds:.1f} s, record MISR {state:#026x}, '
         f'BIST_SIG_REC {signature:#010x}')
     if rtl_signature is not None:
         if rtl_signature != signature:
@@ -767,14 +825,14 @@ def main():
         log(f'sample: {len(chosen)} collapsed faults drawn uniformly (seed {args.sample_seed})')
     simulated = [classes[i] for i in chosen]
     started = time.time()
-    detected_at, undetected, profile = fault_simulation(runner, simulated, args.group_words,
-                                                        args.first_window, log)
+    detected_at, undetected, cpu_seconds = parallel_fault_simulation(
+        runner, simulated, args.group_words, args.first_window, args.jobs, log)
     seconds = time.time() - started
-    log(f'fault simulation: {seconds:.0f} s')
+    log(f'fault simulation: {seconds:.0f} s with {args.jobs} jobs, {cpu_seconds:.0f} CPU s')
     if len(chosen) < len(classes):
         # Each window costs in proportion to the faults that enter it.
         scale = len(classes) / len(chosen)
-        log(f'full run estimate: {seconds * scale / 3600:.1f} h on one core for '
+        log(f'full run estimate: {cpu_seconds * scale / 3600:.1f} h on one core for '
             f'{len(classes)} collapsed faults, from this sample')
 
     for m in undetected:

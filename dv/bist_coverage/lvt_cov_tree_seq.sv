@@ -23,6 +23,10 @@ module lvt_cov_tree_seq
     input logic [NumQualifiers-1:0][PosW-1:0] qual_pos_i,
     output word_tag_t tree_tag_o,
     output logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_o,
+    output logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_o,
+    output field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_o,
+    output logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_event_o,
+    output logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_level_o,
 
     // SEQUENCER
     input logic commit_i,
@@ -94,7 +98,9 @@ module lvt_cov_tree_seq
       .tag_o(tree_tag),
       .fire_o(fire),
       .source_o(source),
-      .field_o(field)
+      .field_o(field),
+      .cmp_event_o(cmp_event_o),
+      .cmp_level_o(cmp_level_o)
   );
 
   lvt_seq #(
@@ -142,5 +148,7 @@ module lvt_cov_tree_seq
 
   assign tree_tag_o = tree_tag;
   assign fire_o = fire;
+  assign source_o = source;
+  assign field_o = field;
 
 endmodule

@@ -13,7 +13,7 @@ NUM_BRANCHES = 4
 NUM_QUALIFIERS = 2
 NUM_MARKERS = 2
 LANE_SPACING = SPC // LANES
-PERIOD_WORDS = 4096
+PERIOD_WORDS = 512
 CONFIG_WORDS = 95
 EPOCH_MASK = 7
 
@@ -103,13 +103,17 @@ class FieldGenerator:
     def __init__(self, seed, slot):
         self.lfsr = Lfsr(seed, 4 + slot)
         self.open = None
+        self.comparators = None
 
-    def restart(self):
+    def restart(self, comparators):
+        """Period start: no open instance, and the slot's comparators as references."""
         self.open = None
+        self.comparators = comparators
 
     def word(self):
         r = self.lfsr.word()
-        used = min(bits(r, 0, 2), LANES)
+        q = self.lfsr.word()
+        used = min(bits(r, 0, 2) + 1, LANES)
 
         # Markers
         markers = []
@@ -140,15 +144,30 @@ class FieldGenerator:
                 pending.pop(0)
                 self.open = None
             if self.open is None:
-                name, field_width, msb_first = INSTANCES[entry]
-                self.open = {'field': FIELD[name], 'occurrence': occurrence, 'width': field_width,
-                             'msb_first': int(msb_first), 'count': 0}
+                table_entry = entry
+                reference = None
+                instance_occurrence = occurrence
+                comparator = self.comparators[bits(q, 2, 2)]
+                if bits(q, 0, 2):
+                    if comparator['index'] < 8:
+                        table_entry = comparator['index']
+                    reference = comparator['b'] if bits(q, 4) else comparator['a']
+                if bits(q, 5):
+                    instance_occurrence = comparator['occurrence']
+                name, field_width, msb_first = INSTANCES[table_entry]
+                self.open = {'field': FIELD[name], 'occurrence': instance_occurrence,
+                             'width': field_width, 'msb_first': int(msb_first), 'count': 0,
+                             'reference': reference}
             instance = self.open
             count = instance['count']
             weight = instance['width'] - 1 - count if instance['msb_first'] else count
             last = count == instance['width'] - 1
+            bit_value = bits(r, 2 + lane)
+            if instance['reference'] is not None:
+                flip = bits(r, 2 + lane) & int(bits(q, 8 + 3 * lane, 3) == 7)
+                bit_value = bits(instance['reference'], weight) ^ flip
             value = {'valid': 1, 'field': instance['field'], 'occurrence': instance['occurrence'],
-                     'value': bits(r, 2 + lane), 'weight': weight,
+                     'value': bit_value, 'weight': weight,
                      'width_m1': instance['width'] - 1, 'first': int(count == 0),
                      'last': int(last), 'msb_first': instance['msb_first'], 'pos': pos}
             instance['count'] = count + 1
@@ -174,14 +193,29 @@ class QualifierGenerator:
         valid = []
         pos = []
         for q in range(NUM_QUALIFIERS):
-            event = bits(r, 2 * q) & bits(r, 2 * q + 1)
+            event = bits(r, 2 * q) | bits(r, 2 * q + 1)
             valid.append(event)
             pos.append(bits(r, 4 + 4 * q, 4) % SPC if event else 0)
         return valid, pos
 
 
+def rotate_right(value, count):
+    return ((value >> count) | (value << (32 - count))) & 0xFFFF_FFFF
+
+
+def high_bit(x, limit):
+    """H(n) of the test configuration table."""
+    if bits(x, 22) and bits(x, 23) and bits(x, 24, 6) < limit:
+        return 1 << bits(x, 24, 6)
+    return 0
+
+
 def test_configuration(lfsr):
-    """Takes the configuration words of one period and returns the port values."""
+    """Takes the configuration words of one period.
+
+    Returns the port values and the comparators of each slot, which the field
+    generators use as references.
+    """
     words = [lfsr.word() for _ in range(CONFIG_WORDS)]
     take = iter(words)
 
@@ -189,19 +223,30 @@ def test_configuration(lfsr):
     for _ in range(NUM_SLOTS * NUM_COMPARATORS):
         x0, x1, x2 = next(take), next(take), next(take)
         mask = CMP_MASKS[bits(x0, 12, 2)]
+        kind = bits(x0, 2, 2)
+        a = x1 & mask
+        b = x2 & mask
+        if kind < 2:
+            for n in range(bits(x0, 14, 2)):
+                b &= rotate_right(x2, 8 * (n + 1))
+        elif bits(x0, 16) and a > b:
+            a, b = b, a
         comparators.append({
-            'enable': bits(x0, 0) | bits(x0, 1), 'kind': bits(x0, 2, 2),
-            'field': FIELD[CMP_FIELDS[bits(x0, 4, 4)]], 'occ_any': bits(x0, 8),
-            'occurrence': bits(x0, 9, 2), 'format': bits(x0, 11), 'a': x1 & mask, 'b': x2 & mask})
+            'enable': bits(x0, 0) | bits(x0, 1), 'kind': kind,
+            'field': FIELD[CMP_FIELDS[bits(x0, 4, 4)]], 'occ_any': bits(x0, 8) | bits(x0, 18),
+            'occurrence': bits(x0, 9) | (bits(x0, 10) & bits(x0, 17)) << 1,
+            'format': bits(x0, 11), 'a': a, 'b': b, 'index': bits(x0, 4, 4)})
 
     conditions = []
     for _ in range(NUM_CONDITIONS):
         x = next(take)
+        slot_and = 0
+        for slot in range(NUM_SLOTS):
+            slot_and |= (bits(x, 10 + slot) & bits(x, 14 + slot % 2)) << slot
         conditions.append({
-            'enable': bits(x, 0) | bits(x, 1), 'top_and': bits(x, 2),
+            'enable': bits(x, 0) | bits(x, 1), 'top_and': bits(x, 2) & bits(x, 3),
             'slot_mask': bits(x, 4, 4) & ((1 << NUM_SLOTS) - 1), 'qual_mask': bits(x, 8, 2),
-            'slot_and': bits(x, 10, 4) & ((1 << NUM_SLOTS) - 1),
-            'cmp_mask': bits(x, 16, 4 * NUM_SLOTS)})
+            'slot_and': slot_and, 'cmp_mask': bits(x, 16, 4 * NUM_SLOTS)})
 
     counts = [NUM_CONDITIONS, NUM_COUNTERS, NUM_TIMERS]
     branches = []
@@ -219,18 +264,21 @@ def test_configuration(lfsr):
     for _ in range(NUM_COUNTERS):
         x = next(take)
         counters.append({'state': bits(x, 0, 3) % NUM_STATES, 'cond': bits(x, 4, 3) % NUM_CONDITIONS,
-                         'limit': bits(x, 8, 4) + 1})
+                         'limit': bits(x, 8, 4) + 1 + high_bit(x, 24)})
 
     timers = []
     for _ in range(NUM_TIMERS):
         x = next(take)
-        timers.append({'state': bits(x, 0, 3) % NUM_STATES, 'length': SPC + bits(x, 8, 8)})
+        timers.append({'state': bits(x, 0, 3) % NUM_STATES,
+                       'length': SPC + bits(x, 8, 8) + high_bit(x, 39)})
 
     x = next(take)
+    high = bits(x, 21)
     holdoff = {'by_events': bits(x, 0), 'cond': bits(x, 4, 3) % NUM_CONDITIONS,
-               'length': SPC + bits(x, 8, 8), 'events': bits(x, 16, 4) + 1}
+               'length': SPC + bits(x, 8, 8) + (high_bit(x, 39) if high else 0),
+               'events': bits(x, 16, 4) + 1 + (high_bit(x, 24) if high else 0)}
 
-    return {
+    ports = {
         'cmp_cfg_i': pack_array(CMP_T, comparators),
         'cond_cfg_i': pack_array(COND_T, conditions),
         'branch_cfg_i': pack_array(BRANCH_T, branches),
@@ -238,6 +286,9 @@ def test_configuration(lfsr):
         'timer_cfg_i': pack_array(TIMER_T, timers),
         'holdoff_cfg_i': pack(HOLDOFF_T, holdoff),
     }
+    per_slot = [comparators[s * NUM_COMPARATORS:(s + 1) * NUM_COMPARATORS]
+                for s in range(NUM_SLOTS)]
+    return ports, per_slot
 
 
 # SESSION
@@ -283,7 +334,7 @@ class Session:
         word_index = 0
         for period_words in self.periods():
             # Load and drain
-            loaded = test_configuration(configuration)
+            loaded, references = test_configuration(configuration)
             for _ in range(CONFIG_WORDS - 1):
                 yield dict(state), None
             yield dict(state, commit_i=1), None
@@ -293,8 +344,8 @@ class Session:
             tag = pack(TAG_T, {'valid': 1, 'epoch': epoch})
 
             # Words of the period; line tag leads the tree input by 3 clocks
-            for generator in fields:
-                generator.restart()
+            for generator, slot_comparators in zip(fields, references):
+                generator.restart(slot_comparators)
             for clock in range(period_words + self.TREE_DELAY):
                 values = dict(state)
                 line_word = clock - self.LINE_DELAY
