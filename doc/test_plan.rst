@@ -327,7 +327,7 @@ bist_reset  ``rst_ni`` asserted inside a SLOT session (``+SESSION=0``) or a TREE
             ``sample_ready_o`` high, every global, self-test and shadow register
             reads its reset value, and ``irq_o`` and ``trigger_o`` are low. Then a
             UART or SPI run after a new ARM with every record checked, and a
-            4,096-word session of the same kind with its signatures checked
+            512-word session of the same kind with its signatures checked
 ==========  ===========================================================================
 
 Where the specification left a value open when the tests were written, they take these readings:
@@ -348,7 +348,7 @@ taken from ``irq_o`` at the end of an earlier session of the same kind and
 length, with only SELF_TEST enabled, and the signature shift is taken to fill
 the last ``W`` clocks before it. The reset falls between ``W/4`` and ``3W/4``
 clocks before that end. For the TREE load, the clocks between periods (``G``)
-are measured from sessions of ``L`` and ``4,096 + L`` words. The
+are measured from sessions of ``L`` and ``512 + L`` words. The
 specification does not order the load of ``N`` words and the pipeline drain
 within that gap, so the reset falls between ``G - N + 2`` and ``2N - G - 2``
 clocks into the gap before the second period, which lies inside the load

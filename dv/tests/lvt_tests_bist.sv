@@ -463,7 +463,7 @@
 
     // Reset asserted inside a SLOT session, or a TREE session with
     // +SESSION=1, at each place in an order drawn from the seed. Each reset
-    // is followed by the reset checks, a traffic run and a 4,096-word
+    // is followed by the reset checks, a traffic run and a 512-word
     // session of the same kind.
     task bist_reset();
       bit tree;

@@ -126,18 +126,21 @@ not run again after these changes.
 | lvt_bitrec (one slot) | 50,742 | 528,343 | -0.026 | 0.107 |
 | lvt_slot (bit recovery, decoders, field-event register) | 56,085 | 588,172 | -0.412 | 0.107 |
 | lvt_seq | 83,055 | | 1.022 | 0.107 |
-| lvt_tree | 64,425 | 723,520 | 4.694 | 0.107 |
+| lvt_tree | 64,265 | 723,914 | 4.400 | 0.107 |
 | lvt_front | 21,067 | 330,535 | 8.897 | 0.107 |
 | lvt_regs | 22,083 | | 6.686 | 0.107 |
-| lvt_bist | 14,631 | 257,452 | 7.695 | 0.107 |
+| lvt_bist | 24,575 | 400,720 | 2.230 | 0.107 |
 
 The decoders inside the slot have 2.342 ns (`lvt_dec_async`) and 5.336 ns
 (`lvt_dec_sync`) of slack, and the field-event register (BILBO) 2.690 ns.
 The rows come from separate runs on the way to this version: `lvt_bitrec`
-after the last bit-recovery change, `lvt_slot` and `lvt_bist` after the
-self-test was added, `lvt_seq` and `lvt_regs` after their self-test ports,
-and `lvt_tree` and `lvt_front` from the earlier version (the area of
-`lvt_seq` and `lvt_regs` was not noted). No memory is inferred.
+after the last bit-recovery change, `lvt_slot` after the self-test was
+added, `lvt_seq` and `lvt_regs` after their self-test ports, `lvt_bist` and
+`lvt_tree` after the weighted TREE session and the tree folds, and
+`lvt_front` from an earlier version (the area of `lvt_seq` and `lvt_regs`
+was not noted). The worst `lvt_bist` path runs from a field generator
+register to its output port, and its worst register-to-register path has
+6.237 ns. No memory is inferred.
 
 ## Self-test fault coverage
 
