@@ -96,7 +96,7 @@ Review of the plan
      - high
      - The sequencer runs armed during a session with short test settings, and
        the record MISR takes the per-word sequencer result.
-     - Top-level ``bist_tree`` (TREE sessions with short test configurations, signatures equal to the model's) and ``make bist-coverage`` on a sample of 2,048 faults: 7.7% against the 90% target, because 12 of the 16 test configurations keep the sequencer in state 0 (see the README).
+     - Top-level ``bist_tree`` (TREE sessions with weighted test configurations every 512 words, signatures equal to the model's, words over 4 branches required) and ``make bist-coverage`` on a sample of 8,192 faults: 37.3% against the 90% target, with 419 triggers and every state reached in the seed-1 session (see the README).
    * - 11
      - In the small build a 16-sample minimum holdoff is 31 ns, so the
        required 16 ns cannot be set.

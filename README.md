@@ -92,11 +92,14 @@ reference model:
   APB and run for 1 to 65,536 words. A SLOT session drives every slot's lines
   from an LFSR and compacts the field-event register, which is a BILBO, as a
   MISR. A TREE session loads the field-event registers from LFSR field
-  generators, drives the tree and sequencer configuration through test-point
-  multiplexers with short limits, windows and holdoffs, runs the sequencer
-  armed, and compacts its per-word result in a record MISR. The signatures are
-  shifted into registers that software reads, and they equal the model's in
-  both builds. The fault coverage is far below its target (see Known issues).
+  generators, whose instances mostly copy a comparator's bound with a few
+  bits flipped, and drives the tree and sequencer configuration through
+  test-point multiplexers with a new weighted test configuration every 512
+  words. The sequencer runs armed, and a 96-bit record MISR takes its per-word
+  result together with folds of the comparator events and levels and of the
+  condition fires, sources and field ids. The signatures are shifted into
+  registers that software reads, and they equal the model's in both builds.
+  The fault coverage is far below its target (see Known issues).
 
 ## Measured results
 
@@ -114,7 +117,7 @@ synthesis figures come from `make synth-unit`.
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 each of UART, SPI, I2C, CAN and LIN | `make xcheck` |
 | Mutants | every one killed or proved equivalent | 43 of 54 rows killed, 1 proved equivalent by eqy, 2 waived, 8 lines gone (see `dv/mutants/results.md`) | `make ci`, `make mutants` |
 | 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
-| Self-test stuck-at coverage | at least 90% | 7.7% on a sample of 2,048 faults (see Self-test fault coverage) | `make bist-coverage BIST_COV_ARGS="--sample 2048"` |
+| Self-test stuck-at coverage | at least 90% | 37.3% on a sample of 8,192 faults (see Self-test fault coverage) | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3 --jobs 7"` |
 
 `make synth-unit` times each unit alone with the large build's parameters
 (Yosys with the slang front end, IHP SG13G2 standard cells, OpenSTA without
@@ -156,15 +159,31 @@ simulates the faulty machines with fault dropping against the record MISR
 input. A fault is dropped at the first word whose MISR input differs from the
 good machine's, which ignores later cancellation in the MISR (about 2^-64)
 and aliasing in the 32-bit signature shift (about 2^-32).
-`BIST_COV_ARGS=--sample N` runs a uniform sample of N collapsed faults.
+`BIST_COV_ARGS=--sample N` runs a uniform sample of N collapsed faults, and
+`--jobs J` splits them over J forked workers.
 
 | Measure | Value |
 | --- | --- |
 | Netlist | 235,262 gates, 5,320 flip-flops |
-| Collapsed faults (fanout-free wires, buffers and inverters, controlling inputs) | 682,977 |
-| Signature, seed 1, 65,536 words | 0xE82A4815 from the netlist, the RTL and the model |
-| Coverage, uniform sample of 2,048 faults | 7.7%, 95% interval 6.6% to 9.0% (`lvt_tree` 10.7%, `lvt_seq` 3.9%) |
-| Full run | about 109 hours on one core, not run |
+| Collapsed faults (fanout-free wires, buffers and inverters, controlling inputs) | 684,513 |
+| Signature, seed 1, 65,536 words | 0x5EFBDC10 from the netlist, the RTL and the model |
+| Good machine, seed 1 | 128 test configurations, 419 triggers, 412 re-arms, all 8 states and HOLDOFF reached, no word over 4 branches |
+| Coverage, uniform sample of 8,192 faults (seed 3) | 37.3%, 95% interval 36.2% to 38.3% (`lvt_tree` 56.4%, `lvt_seq` 18.4%) |
+| Run time of that sample | 33 minutes with 7 jobs on 8 shared cores |
+| Full run | about 126 hours on one core (estimate from the sample), not run |
+
+The previous TREE session (4,096-word periods, uniform configuration fields,
+a 64-bit record MISR on the sequencer result and fire fold only) reached 7.7%
+on a sample of 2,048. We then measured variants of the stimulus on samples of
+512 faults before choosing this one, each with a copy of `patterns.py` and of
+the netlist wrapper changed for the variant (not kept in the repository):
+512-word periods alone gave 15.4%, with
+weighted comparator, condition, counter and timer fields 17.6%, with more
+lanes and qualifier events 21.9%, with reference instances 24.8%, and with
+the source and field folds 31.8%. The comparator folds added about one point
+on that sample size. The sequencer stays low because most of its logic is the
+table of first branches for every state and entry position inside a word, and
+a word rarely takes more than one or two branches.
 
 ## Running
 
@@ -281,17 +300,19 @@ built yet, with its reason.
   unit figures above add up to roughly 430,000 cells), the whole build was
   not synthesized again, and the layout target `make pnr` has not been built
   or run.
-- The self-test detects 7.7% of the single stuck-at faults of `lvt_tree` and
-  `lvt_seq` on a sample of 2,048 (`make bist-coverage`), against the 90%
-  target. In the seed-1 session 12 of the 16 test configurations keep the
-  sequencer in state 0 for the whole period, one period has no condition
-  firing, all 220 triggers fall in one period, and no word takes more than 4
-  branches. The test configurations need weights that make conditions fire
-  and branches take, and limits that reach the upper bits of counters and
-  timers. The full fault run (about 109 hours on one core) was not made.
-- No self-test case covers a reset in the middle of a session, and no TREE
-  session has taken more than 4 branches in a word, so bit 27 of the record
-  MISR input is untested.
+- The self-test misses its 90% stuck-at target after two rounds of work. It
+  detects 37.3% of the single stuck-at faults of `lvt_tree` and `lvt_seq` on
+  a sample of 8,192 (`make bist-coverage`), up from 7.7%, with `lvt_tree` at
+  56.4% and `lvt_seq` at 18.4%. The sequencer's first-branch table is only
+  reached by several branches in one word, which random conditions rarely
+  give, and the wide counters, timers and magnitude comparators resist random
+  patterns. Reaching the target would need deterministic test configurations
+  aimed at those parts, or observation of the sequencer's internal state,
+  which the specification does not define. The full fault run (about 126
+  hours on one core) was not made.
+- Words that take more than 4 branches (record bit 27) are rare in a TREE
+  session: seed 1 gives none, and `bist_tree` runs seed 34, which gives 4 in
+  the large build and 1 in the small one.
 - After a CAN error the decoder needs 11 recessive decisions before the next
   start of frame, as the architecture asks. A frame that starts in the third
   intermission bit after an error frame, or at -3% after one, comes after
