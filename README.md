@@ -268,14 +268,16 @@ Notes on these figures:
 | --- | --- | --- | --- | --- | --- |
 | `.ci/run` in a clean clone, empty HOME, under `taskset -c 0,1` | 2 | 2 | 5 to 21 on 8 cores, mean 14.5 | 3,694 s | 3,072 s |
 | `.ci/run` in a clean clone, empty HOME, with the self-test tests, the CAN, LIN and I2C random runs and the mutant share | 8 | 8 | about 9 at the end | 1,139 s | 6,312 s |
+| `.ci/run` in a clean clone, empty HOME, after the weighted TREE session and `bist_reset` | 8 | 8 | 6.8 at the end | 1,191 s | 6,661 s |
+| The same commit under `taskset -c 0,1`, nothing else running | 2 | 2 | 1.8 at the end | 4,099 s | 5,670 s |
 
 The load average is the 1-minute figure. Every suite passed in both runs.
 The first was made before the units were put in order of their CPU time, a
 change that leaves the CPU time as it is, and before the self-test tests, the
 CAN, LIN and I2C random runs and the mutant share (1,921 CPU seconds) joined
-`make ci`. The per-job table above is from that first run. From the second
-run's 6,312 CPU seconds, a dedicated 2-core machine needs at least 3,156 s,
-inside the 120-minute limit of `.ci/run`, but that has not been measured.
+`make ci`. The per-job table above is from that first run. The wall and CPU
+figures of the last two rows are those that `make ci` prints, and the whole
+`.ci/run` on 2 cores took 68 minutes, inside its 120-minute limit.
 
 ## Known issues
 
@@ -332,11 +334,9 @@ built yet, with its reason.
   waived (m36, whose register's reset value is never read, and m39,
   equivalent only while the front's edges follow its levels, which eqy
   cannot assume).
-- `make ci` took 1,139 s with 8 jobs in the last clean-clone run, against
-  the ten-minute aim, on a machine where other work kept a load of about 9.
-  Its jobs take 6,312 CPU seconds, so a dedicated 2-core machine needs at
-  least 53 minutes. That run on 2 cores was not made with the self-test tests,
-  the new random runs and the mutant share in.
+- `make ci` took 1,191 s with 8 jobs and 4,099 s on 2 cores in the last
+  clean-clone runs, against the ten-minute aim. The 2-core run fits the
+  120-minute limit of `.ci/run` with about 50 minutes to spare.
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
   exactly 2^24 run in the bitrec unit test and in `make test-long`. The full
   counter run to 2^24 events took 35 minutes at the top level (`wide_limits
