@@ -271,7 +271,7 @@ Notes on these figures:
 | `.ci/run` in a clean clone, empty HOME, after the weighted TREE session and `bist_reset` | 8 | 8 | 6.8 at the end | 1,191 s | 6,661 s |
 | The same commit under `taskset -c 0,1`, nothing else running | 2 | 2 | 1.8 at the end | 4,099 s | 5,670 s |
 
-The load average is the 1-minute figure. Every suite passed in both runs.
+The load average is the 1-minute figure. Every suite passed in every run.
 The first was made before the units were put in order of their CPU time, a
 change that leaves the CPU time as it is, and before the self-test tests, the
 CAN, LIN and I2C random runs and the mutant share (1,921 CPU seconds) joined
