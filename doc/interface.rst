@@ -152,16 +152,17 @@ value and the position of its deciding sample. A slot makes at most
 closer than 6 samples (the decision floor). When a rule below would place a
 decision closer, asynchronous modes move it to the sixth sample after the
 previous decision, and synchronous modes drop it and report a bit-rate error.
-A false start (below) is not a decision and does not count for the floor,
-and the floor history is cleared when a slot restarts. Where markers and
-decisions share a sample, markers come first. When a word
-would carry more than 2 markers, the earliest 2 are kept.
+A false start (below) is not a decision. It takes no decision lane and does
+not count for the floor, and the floor history is cleared when a slot
+restarts. Where markers and decisions share a sample, markers come first.
+When a word would carry more than 2 markers, the earliest 2 are kept.
 
 Asynchronous bit timing (UART, LIN, CAN)
   Times are fixed-point sample counts with 8 fraction bits. ``T`` is the bit
   period (8.0 to 2^24), ``SP`` the sample point measured from the bit start
   (1.0 up to but excluding ``T``), and ``SJW`` the resynchronization jump width
-  in whole samples. The commit refuses ``T - SJW < 6.0``.
+  in whole samples. The commit refuses ``T - SJW < 5.0``, so a period of 8
+  takes an SJW of up to 3.
 
   - Hard sync. A qualifying edge at sample ``e`` starts bit 0 at ``B0 = e``.
   - Decision ``i`` is at sample ``d_i = floor(B_i + SP)``, raised to
@@ -174,19 +175,20 @@ Asynchronous bit timing (UART, LIN, CAN)
     ``|ph| <= SJW`` the next bit starts at ``B_(i+1) = e``. Otherwise it starts
     at ``Bn + SJW`` (``ph > 0``) or ``Bn - SJW`` (``ph < 0``). Without such an
     edge ``B_(i+1) = Bn``. Later edges in the same window are ignored.
-  - Moving a decision to the floor does not change ``B``.
-  - A false start (below) takes one of the ``DECISION_LANES`` decisions of
-    its word. A word that would hold a false start and ``DECISION_LANES``
-    further decisions exceeds this limit, and its last decision is placed at
-    the first allowed sample of the next word instead. It takes a glitch just
-    after a stop bit at the shortest periods to get there.
+  - Moving a decision to the floor does not change ``B``. Only the decision
+    sample moves, and the bit timing stays on the edge that set ``B``.
 
 UART
   The line idles high. Hunting looks for a falling edge (level 0 after level
-  1). It hard-syncs and decides bit 0, the start bit. A start bit decided high
-  is a false start. It emits nothing and hunting resumes at the next falling
-  edge. Otherwise the frame has ``1 + data + parity + stop`` decisions, and the
-  start decision carries the frame-start flag. Resync edges are edges of either
+  1). A falling edge at ``e`` is a candidate start: a hard sync with
+  ``B0 = e`` whose start decision ``d0`` follows the decision rule above (the
+  floor included). A candidate whose line level at ``d0`` is high is a false
+  start. It emits nothing, takes no lane, and the next falling edge after
+  ``e`` is the next candidate, even when it comes before ``d0``. The first
+  candidate whose level at ``d0`` is low starts the frame, however many false
+  starts come before it in the word. The frame has
+  ``1 + data + parity + stop`` decisions, and the start decision carries the
+  frame-start flag. Resync edges are edges of either
   polarity. After the last stop bit, hunting resumes with the first falling
   edge after its decision. When that stop bit was decided low (a break or
   framing error), hunting first waits for a sample with the line high.
@@ -217,18 +219,26 @@ CAN
   After a restart, CAN bit recovery starts a bit at the first sample of the
   restart word (``B0`` is that sample, with no frame-start flag) and then
   decides bit after bit without end, because bitrec knows no frame length. An
-  idle bus therefore gives recessive decisions, which the decoder counts
-  before its first start of frame. There is no false start. Resync edges are
-  falling (recessive-to-dominant) edges only, and rising edges never resync.
+  idle bus therefore gives recessive decisions. There is no false start.
+  Resync edges are falling (recessive-to-dominant) edges only, and rising
+  edges never resync.
 
-  - Decisions form a run of recessive (1) values, which a dominant decision
-    ends. A restart clears the run.
-  - When the run holds at least 9 decisions, the first falling edge in the
-    window of the next bit (``d_i < e <= dn``) is a hard sync: the bit starts
-    at ``B_(i+1) = e`` with no SJW clamp.
-  - Every other falling edge in the window is a soft resync as above, so a bit
-    has at most one.
+  - The idle threshold is ``H = ceil(9.5 x T)`` in whole samples, formed at
+    commit.
+  - A falling edge at ``e`` is a hard sync when the line was high at each of
+    the ``H`` samples before it (``e - H`` to ``e - 1``), counting only samples
+    from the first sample of the restart word on. The bit then starts at
+    ``B_(i+1) = e`` with no SJW clamp. Bit recovery keeps this as a count of
+    recessive samples since the last rising edge, saturated at ``H``.
+  - Every other falling edge in a window (``d_i < e <= dn``) is a soft resync
+    as above, so a bit has at most one.
   - The first decision after a hard sync carries the frame-start flag.
+
+  With the bus at most 3% off the slot's period, a start of frame in the third
+  intermission bit after a frame or an error frame follows at least ten
+  recessive bus bits (at least 9.7 periods), and an overload flag in the
+  first or second intermission bit starts at most 9.27 periods after the last
+  rising edge, so the threshold takes the first and never the second.
 
 Synchronous modes (SPI, I2C)
   - SPI. The select line is active when its level equals the CS polarity. CS
@@ -364,12 +374,13 @@ LIN fields
 CAN fields
   The decoder works on the destuffed bits of classical CAN 2.0A and 2.0B.
 
-  - Start of frame. A dominant (0) decision is a start of frame when at least
-    11 consecutive recessive decisions come before it. The last frame having
-    ended without error (its seventh EOF bit decided) lowers this to 9, and the
-    count then includes the ACK delimiter and EOF bits. After a restart and
-    after an error the count starts from 0 with the next decision. The start
-    of frame gives a frame start marker and a ``CAN_SOF`` bit (value 0).
+  - Start of frame. While no frame is open, a dominant (0) decision that
+    carries the frame-start flag of bit recovery is a start of frame. Every
+    other decision while no frame is open gives nothing, and the flag is
+    ignored while a frame is open. The start of frame gives a frame start
+    marker and a ``CAN_SOF`` bit (value 0). After a frame end, an error or a
+    restart the decoder waits for the next flagged dominant decision, so both
+    need the idle threshold ``H`` of recessive time (see Bit recovery).
   - Destuffing. From the start of frame to the last CRC bit, after five
     consecutive decisions of equal value (stuff bits included) the next
     decision is a stuff bit. It carries no field bit and does not enter the
@@ -406,7 +417,6 @@ CAN fields
     field bit, and the frame ends. A dominant seventh bit is an overload
     condition, not an error, and is reported as the field bit. The frame has
     then ended without error.
-  - After an error the decoder hunts for a start of frame with the count of 11.
 
 Comparators
 -----------
@@ -650,7 +660,7 @@ Commit, arm and flush
   ``ERROR_ADDR`` holds the lowest address among the failing rules. Nothing
   is flushed by a refused commit. A rule that spans several registers is
   charged to its lowest-addressed register.
-  The period range, ``SP < T`` and ``T - SJW >= 6.0`` report ``SLOT_PERIOD``,
+  The period range, ``SP < T`` and ``T - SJW >= 5.0`` report ``SLOT_PERIOD``,
   ``SP >= 1.0`` reports ``SLOT_SAMPLE``, and a 40-bit length reports its
   ``_LEN_LO`` register. ``ERROR_ADDR`` keeps its value until the next refused
   commit.
@@ -672,7 +682,7 @@ Commit ranges (a field outside its range refuses the commit):
 
 - ``GLITCH.N <= SPC``; every channel index ``< NUM_CHANNELS``.
 - ``SLOT_PROTO.proto <= 5``. Period ``8.0 <= T <= 2^24``. Sample point
-  ``1.0 <= SP < T``. ``T - SJW >= 6.0``. UART data bits 5 to 9, parity ``<= 4``.
+  ``1.0 <= SP < T``. ``T - SJW >= 5.0``. UART data bits 5 to 9, parity ``<= 4``.
   SPI word bits 4 to 32. These are checked whatever the protocol.
 - ``CMP_CTRL.field`` is a field id of the Field ids table (``FIELD_NONE``
   included). The other ids are refused.
