@@ -1,0 +1,25 @@
+# lvt_stamp: one record per accepted trigger, one clock later, with the timestamp counted from the tags.
+# Small build's SPC. No configuration to cut.
+[tasks]
+pdr
+bmc
+
+[options]
+pdr: mode prove
+bmc: mode bmc
+bmc: depth 24
+
+[engines]
+pdr: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL --top lvt_stamp_fv lvt_pkg.sv lvt_stamp.sv lvt_stamp_props.sv lvt_stamp_fv.sv
+prep -top lvt_stamp_fv
+
+[files]
+../../rtl/lvt_pkg.sv
+../../rtl/lvt_assert.svh
+../../rtl/lvt_stamp.sv
+lvt_stamp_props.sv
+lvt_stamp_fv.sv
