@@ -4,6 +4,9 @@
 # Configuration legal and stable between commits; timer and holdoff lengths SPC to 3 SPC,
 # counter limits and holdoff events 1 to 3. Fire maps, sources and tags are free, apart from
 # the epoch rules in the harness (current or previous epoch, in order).
+[tasks]
+prove
+
 [options]
 mode prove
 
