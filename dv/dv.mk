@@ -9,6 +9,7 @@ LIST ?= $(TEST_LIST)
 
 TB_SOURCES := dv/model/lvt_model_pkg.sv dv/tb/lvt_tb_if.sv dv/tb/lvt_tb_pkg.sv \
   dv/tests/lvt_tests.sv dv/tb/tb_top.sv
+TB_SOURCES += $(addprefix dv/formal/,lvt_top_props.sv lvt_seq_props.sv lvt_cmp_props.sv lvt_stamp_props.sv lvt_regs_props.sv lvt_sva_bind.sv)
 TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/model/*.sv dv/tb/*.svh) $(wildcard dv/tests/*.sv) $(wildcard rtl/*.sv rtl/*.svh) rtl/large.f rtl/small.f
 
 # The C++ is compiled at -O1 rather than Verilator's -Os. The large build then

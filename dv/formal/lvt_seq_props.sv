@@ -124,8 +124,12 @@ module lvt_seq_props
 `else
   // SIMULATION
   p_state_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(state_o) < NUM_STATES && (trigger_o |-> 32'(trig_state_o) < NUM_STATES))
+      32'(state_o) < NUM_STATES)
   else $error("%m: state out of range");
+
+  p_trigger_state_legal: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trigger_o |-> 32'(trig_state_o) < NUM_STATES)
+  else $error("%m: trigger state out of range");
 
   p_pseudo_clear: assert property (@(posedge clk_i) disable iff (!rst_ni)
       arm_state_o != ARM_ARMED |-> state_o == '0)

@@ -1,17 +1,14 @@
 # lvt_stamp: one record per accepted trigger, one clock later, with the timestamp counted from the tags.
-# Small build's SPC. No configuration to cut.
+# Small build's SPC. No configuration to cut. Results sit on valid words at positions inside
+# the word, as the sequencer drives them.
 [tasks]
 pdr
-bmc
 
 [options]
-pdr: mode prove
-bmc: mode bmc
-bmc: depth 24
+mode prove
 
 [engines]
-pdr: abc pdr
-bmc: smtbmc yices
+abc pdr
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top lvt_stamp_fv lvt_pkg.sv lvt_stamp.sv lvt_stamp_props.sv lvt_stamp_fv.sv
