@@ -413,6 +413,95 @@ regs         reset values, access types, PSTRB, back-to-back transfers, unmapped
              instance, field ids)
 ===========  ==============================================================================
 
+Formal properties
+-----------------
+
+``make formal`` runs SymbiYosys on one harness per unit in ``dv/formal``. A
+harness holds the unit, a property module that sees only the unit's ports,
+and the input rules of the specification as assumptions. The property
+modules are written from the specification. Each holds its properties twice,
+as immediate assertions for Yosys (``FORMAL`` defined) and as concurrent SVA,
+and ``dv/formal/lvt_sva_bind.sv`` binds the SVA form into every top-level
+simulation of both builds. A proof passes only when sby reports PASS. A
+time-out (240 s per proof), an error or an undecided result fails the
+target. The target prints the engine, the depth, the result and the wall
+time of every proof.
+
+===  =========  ======  ===============  ==================  ======  ==================================================
+No.  Unit       Param.  Engine           Depth               Result  Property
+===  =========  ======  ===============  ==================  ======  ==================================================
+1    lvt_seq    A       abc pdr          unbounded           pass    one state at a time, as the ports show it: state
+                                                                     in range, no state beside a pseudo-state
+2    lvt_seq    A       abc pdr          unbounded           pass    no trigger unless armed before the word or
+                                                                     re-armed at or before the trigger position, none
+                                                                     after a commit or DISARM, and the arm state
+                                                                     changed only by a commit, DISARM, trigger or
+                                                                     re-arm
+3    lvt_cmp    B       smtbmc yices     depth 8             pass    a completed instance of the selected field gives
+                                                                     exactly one event when it matches and none when it
+                                                                     does not, at most one per instance, each on a lane
+                                                                     of the instance and with its level
+4    lvt_stamp  C       abc pdr          unbounded           pass    one record per accepted trigger, one clock later,
+                                                                     with the timestamp counted from the tags, and the
+                                                                     trigger count, last record and re-arm timestamp
+5    lvt_regs   D       smtbmc bitwuzla  k-induction, k = 3  pass    the active set changes only in the clock after a
+                                                                     software commit, and every commit steps the epoch
+5    lvt_regs   D       smtbmc bitwuzla  depth 7             pass    the commit copies the shadows (MODE, HOLDOFF_CTRL
+                                                                     to HOLDOFF_EVENTS, BRANCH of state 0 branch 0,
+                                                                     COUNTER_CTRL and COUNTER_LIMIT 0)
+5    lvt_regs   D       smtbmc bitwuzla  depth 6             fail    MODE keeps its active value at a self-test
+                                                                     session's commit
+6    lvt_regs   D       smtbmc bitwuzla  k-induction, k = 3  pass    PREADY low in reset and high after it, no commit,
+                                                                     DISARM or session start in reset, PRDATA 0 outside
+                                                                     a read, PSLVERR only in an access, on every
+                                                                     unmapped address and on no mapped one apart from a
+                                                                     refused CTRL or BIST_CTRL write, commit and DISARM
+                                                                     only from their writes
+6    lvt_regs   D       smtbmc bitwuzla  depth 7             pass    reserved bits read 0, ID reads its value, and the
+                                                                     shadows read back what was written
+7    lvt_seq    A       abc pdr          unbounded           pass    after a trigger with time holdoff, the re-arm
+                                                                     comes in the word of the expiry sample, at its
+                                                                     position, and never earlier
+===  =========  ======  ===============  ==================  ======  ==================================================
+
+Parameters: A is SPC 4, one slot, 2 states, 1 counter, 1 timer and 2
+conditions. B is SPC 4 and 2 lanes. C is SPC 8. D is 4 channels, SPC 8, one
+slot, 2 states, 1 counter, 1 timer and 2 conditions. A depth marks a bounded
+proof and counts clocks from reset. k-induction and abc pdr are unbounded. The
+MODE row fails on the current RTL and runs in ``make formal-known`` (see the
+README's known issues).
+
+The harnesses assume the following, and nothing beyond it is proven:
+
+- ``lvt_seq``: reset in the first clock, no self-test session, a legal
+  configuration that changes only in the clock after a commit, the epoch
+  stepping by one at each commit, and words in order with the current or the
+  previous epoch (two commits in flight are not covered). Timer and holdoff
+  lengths are cut to SPC to 3 SPC, counter limits and holdoff events to 1 to
+  3. Fire maps, sources and tags are free. The re-arm after event holdoff is
+  not covered.
+- ``lvt_cmp``: one configuration per run on a plain field (not ``CAN_ID`` or
+  ``I2C_ADDR``, no error or marker id), the slot idle until its first restart,
+  and words whose lanes form whole instances of up to 4 bits in position order,
+  with markers free.
+- ``lvt_stamp``: results on valid words at positions inside the word.
+- ``lvt_regs``: the APB master keeps the protocol, a session commits or ends
+  only while busy and out of reset, and the status and signature inputs are
+  free. The reset may be asserted in any clock.
+
+Property 1 is only as strong as the ports make it. The sequencer holds its
+state one-hot, but ``state_o`` is the encoded index, so two active states can
+give a legal value. A one-hot state output would let the proof see it.
+
+In simulation the bound modules also check, at the ports of ``lvt_top``, that
+every record leaves 11 clocks after the word that follows its deciding word is
+accepted, with a timestamp inside that deciding word. The comparator checks
+stop from a configuration change, or a word outside the instance rules above,
+until the slot restarts, and follow instances of up to 32 bits.
+
+We showed that each proof can fail by planting one fault per property in a
+copy of the RTL. Each planted fault was reported as a failure by its proof.
+
 Mutants
 -------
 

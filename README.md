@@ -205,6 +205,8 @@ and `ccache` among them) and calls it. Verilator 5.052, slang and Yosys with
 | `make synth` | the same for the whole large build (not in CI) |
 | `make mutants-ci` | the mutant share of `make ci` alone, with the unit suites that its rows wait for |
 | `make bist-coverage` | stuck-at fault simulation of the TREE self-test session with kyupy (not in CI, see Self-test fault coverage) |
+| `make formal` | SymbiYosys proofs of the sequencer, comparator, stamp and register properties at small sizes, two at a time, with engine, depth, result and wall time of each (see the test plan's Formal properties) |
+| `make formal-known` | the proofs that fail on the current RTL (`dv/formal/known.list`) |
 
 The known failures are in `dv/tests/tests_known.list`, each with its reason,
 and run with `make -f dv/dv.mk run-list LIST=dv/tests/tests_known.list`.
@@ -345,8 +347,19 @@ built yet, with its reason.
 - sigrok-cli's can decoder checks neither CRC nor stuffing, so CAN CRC and
   stuff errors are compared with the generated stream only, and remote frames
   in the cross-check use DLC 0.
-- There are no `coverage` or `formal` targets yet, and the synthesized netlist
-  has not been simulated except for the two self-test units in
-  `make bist-coverage`.
+- There is no `coverage` target yet, `make formal` is not part of `make ci`,
+  and the synthesized netlist has not been simulated except for the two
+  self-test units in `make bist-coverage`.
+- `lvt_regs` copies the shadow of `MODE` to the active set at a self-test
+  session's commit, which the specification defines as a commit without a
+  shadow copy, so a `MODE` write during a session takes effect before the
+  next ARM. The strict proof fails (`make formal-known`), and `make formal`
+  and the bound simulation checks allow the copy at a session's commit.
+- The formal proofs see the sequencer state only as `state_o`, an encoded
+  index, so "one state at a time" is proven only as far as that port shows
+  it (state in range, no state beside a pseudo-state). The re-arm after event
+  holdoff, the `CAN_ID` and `I2C_ADDR` formats, error and marker comparators,
+  self-test sessions and two commits in flight at the sequencer are outside
+  the proofs (see the test plan).
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
   of about four seconds of samples.
