@@ -6,17 +6,17 @@ module lvt_cmp_fv
     parameter int unsigned DECISION_LANES = 2,
     parameter int unsigned MAX_WIDTH_M1 = 3
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             restart_i,
-    input logic                             valid_i,
-    input cmp_cfg_t                         cfg_i,
-    input fe_lane_t   [DECISION_LANES-1:0]  lane_i,
-    input fe_marker_t [    NumMarkers-1:0]  marker_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            restart_i,
+    input logic                            valid_i,
+    input cmp_cfg_t                        cfg_i,
+    input fe_lane_t   [DECISION_LANES-1:0] lane_i,
+    input fe_marker_t [    NumMarkers-1:0] marker_i
 );
 
-  logic [SPC-1:0] event_w;
-  logic [SPC-1:0] level_w;
+  logic     [SPC-1:0] event_w;
+  logic     [SPC-1:0] level_w;
 
   // INPUT RULES
   // Reset in the first clock and one configuration for the whole run. The slot is idle after
@@ -27,12 +27,12 @@ module lvt_cmp_fv
   // order, lanes of the configured field form whole instances of at most MAX_WIDTH_M1 + 1
   // bits with no other field between their bits, and error and marker ids never name the
   // configured field.
-  logic       started_q = 1'b0;
-  cmp_cfg_t   cfg_q;
-  logic       enabled_q;
-  logic       enable;
-  logic [1:0] age_q;
-  logic       lanes_ok;
+  logic               started_q = 1'b0;
+  cmp_cfg_t           cfg_q;
+  logic               enabled_q;
+  logic               enable;
+  logic     [    1:0] age_q;
+  logic               lanes_ok;
 
   assign enable = enabled_q || restart_i;
 
@@ -78,16 +78,16 @@ module lvt_cmp_fv
       .DECISION_LANES(DECISION_LANES),
       .MAX_WIDTH_M1  (MAX_WIDTH_M1)
   ) u_props (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .enable_i (enable),
-      .restart_i(restart_i),
-      .valid_i  (valid_i),
-      .cfg_i    (cfg_i),
-      .lane_i   (lane_i),
-      .marker_i (marker_i),
-      .event_o  (event_w),
-      .level_o  (level_w),
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (enable),
+      .restart_i (restart_i),
+      .valid_i   (valid_i),
+      .cfg_i     (cfg_i),
+      .lane_i    (lane_i),
+      .marker_i  (marker_i),
+      .event_o   (event_w),
+      .level_o   (level_w),
       .lanes_ok_o(lanes_ok)
   );
 

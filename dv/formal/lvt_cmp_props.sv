@@ -6,17 +6,17 @@ module lvt_cmp_props
     parameter int unsigned DECISION_LANES = 3,
     parameter int unsigned MAX_WIDTH_M1 = 31
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  enable_i,
-    input  logic                                  restart_i,
-    input  logic                                  valid_i,
-    input  cmp_cfg_t                              cfg_i,
-    input  fe_lane_t   [DECISION_LANES-1:0]       lane_i,
-    input  fe_marker_t [    NumMarkers-1:0]       marker_i,
-    input  logic       [           SPC-1:0]       event_o,
-    input  logic       [           SPC-1:0]       level_o,
-    output logic                                  lanes_ok_o  // word follows the input rules
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            enable_i,
+    input  logic                            restart_i,
+    input  logic                            valid_i,
+    input  cmp_cfg_t                        cfg_i,
+    input  fe_lane_t   [DECISION_LANES-1:0] lane_i,
+    input  fe_marker_t [    NumMarkers-1:0] marker_i,
+    input  logic       [           SPC-1:0] event_o,
+    input  logic       [           SPC-1:0] level_o,
+    output logic                            lanes_ok_o  // word follows the input rules
 );
 
   // SCOPE
@@ -54,20 +54,20 @@ module lvt_cmp_props
   } lane_note_t;
 
   typedef struct packed {
-    logic                   open;
-    logic [WeightW-1:0]     next;
-    logic [WeightW-1:0]     width_m1;
-    logic                   msb_first;
-    logic [OccW-1:0]        occurrence;
-    logic [31:0]            value;
+    logic               open;
+    logic [WeightW-1:0] next;
+    logic [WeightW-1:0] width_m1;
+    logic               msb_first;
+    logic [OccW-1:0]    occurrence;
+    logic [31:0]        value;
   } instance_t;
 
-  logic                            plain;
-  logic                            live;
-  instance_t                       inst_q, inst_d;
+  logic plain;
+  logic live;
+  instance_t inst_q, inst_d;
   lane_note_t [DECISION_LANES-1:0] note_d, note_q;
-  logic [NumMarkers-1:0]           placed;
-  logic                            lanes_ok;
+  logic [NumMarkers-1:0] placed;
+  logic                  lanes_ok;
 
   assign plain = cfg_i.enable && plain_field(cfg_i.field);
   assign live = valid_i && enable_i && plain;
@@ -91,7 +91,7 @@ module lvt_cmp_props
         if (marker_i[m].valid && (marker_i[m].frame_start || marker_i[m].abort) && used
             && marker_i[m].pos <= lane.pos) begin
           inst_d.open = 1'b0;
-          placed[m] = 1'b1;
+          placed[m]   = 1'b1;
         end
       end
       note_d[k].pos = lane.pos;
@@ -147,12 +147,12 @@ module lvt_cmp_props
 
   // Events of each instance, counted against the notes of the word one clock earlier
   logic [1:0] count_q, count_d;
-  logic       count_ok;
-  logic       end_ok;
-  logic       event_placed;
-  logic       settled_q, settled_d;
-  logic       checked_q;
-  cmp_cfg_t   cfg_q;
+  logic count_ok;
+  logic end_ok;
+  logic event_placed;
+  logic settled_q, settled_d;
+  logic     checked_q;
+  cmp_cfg_t cfg_q;
 
   always_comb begin
     count_d = count_q;
@@ -212,17 +212,20 @@ module lvt_cmp_props
   end
 `else
   // SIMULATION
-  p_one_event: assert property (@(posedge clk_i) disable iff (!rst_ni) count_ok)
+  p_one_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_ok)
   else $error("%m: more than one event in one field instance");
 
-  p_completed_match: assert property (@(posedge clk_i) disable iff (!rst_ni) end_ok)
+  p_completed_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_ok)
   else $error("%m: completed instance without exactly one event per match");
 
-  p_event_on_lane: assert property (@(posedge clk_i) disable iff (!rst_ni) event_placed)
+  p_event_on_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) event_placed)
   else $error("%m: event away from a lane of a selected instance");
 
-  p_event_level: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (event_o & ~level_o) == '0)
+  p_event_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (event_o & ~level_o) == '0)
   else $error("%m: event without its level");
 `endif
 

@@ -17,60 +17,60 @@ module lvt_regs_fv
     input logic                             psel_i,
     input logic                             penable_i,
     input logic                             pwrite_i,
-    input logic       [        AddrW-1:0]   paddr_i,
-    input logic       [             31:0]   pwdata_i,
-    input logic       [              3:0]   pstrb_i,
-    input logic       [              2:0]   pprot_i,
+    input logic       [    AddrW-1:0]       paddr_i,
+    input logic       [         31:0]       pwdata_i,
+    input logic       [          3:0]       pstrb_i,
+    input logic       [          2:0]       pprot_i,
     input arm_state_e                       arm_state_i,
-    input logic       [       StateW-1:0]   state_i,
+    input logic       [   StateW-1:0]       state_i,
     input logic                             overrun_i,
-    input logic       [             31:0]   trig_count_i,
+    input logic       [         31:0]       trig_count_i,
     input record_t                          last_record_i,
     input logic                             last_valid_i,
-    input logic       [          TsW-1:0]   rearm_ts_i,
+    input logic       [      TsW-1:0]       rearm_ts_i,
     input logic                             rearm_valid_i,
     input logic                             single_trigger_i,
-    input logic       [    NUM_SLOTS-1:0]   slot_run_i,
+    input logic       [NUM_SLOTS-1:0]       slot_run_i,
     input logic                             bist_busy_i,
     input logic                             bist_done_i,
     input logic                             bist_commit_i,
     input logic                             bist_end_i,
     input logic       [NUM_SLOTS-1:0][31:0] bist_sig_fe_i,
-    input logic       [             31:0]   bist_sig_rec_i
+    input logic       [         31:0]       bist_sig_rec_i
 );
 
-  logic         [             31:0]                     prdata;
-  logic                                                 pready;
-  logic                                                 pslverr;
-  logic                                                 bist_start;
-  logic                                                 bist_session;
-  logic         [         BistLenW-1:0]                 bist_length;
-  logic         [             31:0]                     bist_seed;
-  logic         [  NUM_CHANNELS-1:0][      GlitchW-1:0] glitch;
-  qual_cfg_t    [ NumQualifiers-1:0]                    qual_cfg;
-  slot_cfg_t    [     NUM_SLOTS-1:0]                    slot_cfg;
+  logic         [              31:0]                     prdata;
+  logic                                                  pready;
+  logic                                                  pslverr;
+  logic                                                  bist_start;
+  logic                                                  bist_session;
+  logic         [      BistLenW-1:0]                     bist_length;
+  logic         [              31:0]                     bist_seed;
+  logic         [  NUM_CHANNELS-1:0][       GlitchW-1:0] glitch;
+  qual_cfg_t    [ NumQualifiers-1:0]                     qual_cfg;
+  slot_cfg_t    [     NUM_SLOTS-1:0]                     slot_cfg;
   cmp_cfg_t     [     NUM_SLOTS-1:0][NumComparators-1:0] cmp_cfg;
-  cond_cfg_t    [NUM_CONDITIONS-1:0]                    cond_cfg;
-  branch_cfg_t  [    NUM_STATES-1:0][  NumBranches-1:0] branch_cfg;
-  counter_cfg_t [  NUM_COUNTERS-1:0]                    counter_cfg;
-  timer_cfg_t   [    NUM_TIMERS-1:0]                    timer_cfg;
-  holdoff_cfg_t                                         holdoff_cfg;
-  logic                                                 single_shot;
-  logic         [           EpochW-1:0]                 epoch;
-  logic                                                 commit;
-  logic                                                 disarm;
-  logic                                                 irq;
+  cond_cfg_t    [NUM_CONDITIONS-1:0]                     cond_cfg;
+  branch_cfg_t  [    NUM_STATES-1:0][   NumBranches-1:0] branch_cfg;
+  counter_cfg_t [  NUM_COUNTERS-1:0]                     counter_cfg;
+  timer_cfg_t   [    NUM_TIMERS-1:0]                     timer_cfg;
+  holdoff_cfg_t                                          holdoff_cfg;
+  logic                                                  single_shot;
+  logic         [        EpochW-1:0]                     epoch;
+  logic                                                  commit;
+  logic                                                  disarm;
+  logic                                                  irq;
 
   // INPUT RULES
   // Reset in the first clock. The APB master keeps the protocol: enable only after a setup
   // phase, and the transfer held through its access phase. A session's commit and end come
   // one at a time, out of reset, while it is busy.
-  logic started_q = 1'b0;
-  logic setup_q;
-  logic [AddrW-1:0] addr_q;
-  logic write_q;
-  logic [31:0] wdata_q;
-  logic [3:0] strb_q;
+  logic                                                  started_q = 1'b0;
+  logic                                                  setup_q;
+  logic         [         AddrW-1:0]                     addr_q;
+  logic                                                  write_q;
+  logic         [              31:0]                     wdata_q;
+  logic         [               3:0]                     strb_q;
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;

@@ -89,8 +89,8 @@ module lvt_regs_props
       endcase
     end else if (word < 12'h180) begin
       index = 32'(word[6:2]);
-      hit = index < NUM_CHANNELS;
-      mask = 32'h1F;
+      hit   = index < NUM_CHANNELS;
+      mask  = 32'h1F;
     end else if (word < 12'h1C0) begin
       offset = 32'(word[4:0]);
       hit = 1'b1;
@@ -151,8 +151,8 @@ module lvt_regs_props
       hit = 1'b0;
     end else if (word < 12'h680) begin
       index = 32'(word[6:4]);
-      hit = index < NUM_STATES;
-      mask = 32'h0073_1377;
+      hit   = index < NUM_STATES;
+      mask  = 32'h0073_1377;
     end else if (word < 12'h700) begin
       hit = 1'b0;
     end else if (word < 12'h740) begin
@@ -236,7 +236,9 @@ module lvt_regs_props
       counter_ctrl_q <= '0;
       counter_limit_q <= 32'd1;
     end else if (write_done) begin
-      case ({paddr_i[11:2], 2'b00})
+      case ({
+        paddr_i[11:2], 2'b00
+      })
         12'h010: mode_q <= merge(mode_q, pwdata_i, pstrb_i, defined);
         12'h780: holdoff_ctrl_q <= merge(holdoff_ctrl_q, pwdata_i, pstrb_i, defined);
         12'h784: holdoff_lo_q <= merge(holdoff_lo_q, pwdata_i, pstrb_i, defined);
@@ -255,7 +257,9 @@ module lvt_regs_props
 
   always_comb begin
     shadow_known = 1'b1;
-    case ({paddr_i[11:2], 2'b00})
+    case ({
+      paddr_i[11:2], 2'b00
+    })
       12'h010: shadow_read = mode_q;
       12'h780: shadow_read = holdoff_ctrl_q;
       12'h784: shadow_read = holdoff_lo_q;
@@ -273,7 +277,7 @@ module lvt_regs_props
 
   // Active values that a commit must copy from the shadows
   holdoff_cfg_t expect_holdoff;
-  branch_cfg_t  expect_branch;
+  branch_cfg_t expect_branch;
   logic [StateW-1:0] expect_counter_state;
   logic [CondW-1:0] expect_counter_cond;
   logic [LimitW-1:0] expect_counter_limit;
@@ -297,16 +301,16 @@ module lvt_regs_props
 
   // Whole active set, to see any change
   typedef struct packed {
-    logic         [  NUM_CHANNELS-1:0][       GlitchW-1:0] glitch;
-    qual_cfg_t    [ NumQualifiers-1:0]                     qual;
-    slot_cfg_t    [     NUM_SLOTS-1:0]                     slot;
-    cmp_cfg_t     [     NUM_SLOTS-1:0][NumComparators-1:0] cmp;
-    cond_cfg_t    [NUM_CONDITIONS-1:0]                     cond;
-    branch_cfg_t  [    NUM_STATES-1:0][   NumBranches-1:0] branch;
-    counter_cfg_t [  NUM_COUNTERS-1:0]                     counter;
-    timer_cfg_t   [    NUM_TIMERS-1:0]                     timer;
-    holdoff_cfg_t                                          holdoff;
-    logic                                                  single_shot;
+    logic [NUM_CHANNELS-1:0][GlitchW-1:0]          glitch;
+    qual_cfg_t [NumQualifiers-1:0]                 qual;
+    slot_cfg_t [NUM_SLOTS-1:0]                     slot;
+    cmp_cfg_t [NUM_SLOTS-1:0][NumComparators-1:0]  cmp;
+    cond_cfg_t [NUM_CONDITIONS-1:0]                cond;
+    branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch;
+    counter_cfg_t [NUM_COUNTERS-1:0]               counter;
+    timer_cfg_t [NUM_TIMERS-1:0]                   timer;
+    holdoff_cfg_t                                  holdoff;
+    logic                                          single_shot;
   } active_t;
 
   active_t active;
@@ -426,58 +430,75 @@ module lvt_regs_props
 
 `else
   // SIMULATION
-  p_ready: assert property (@(posedge clk_i) disable iff (!rst_ni) started_q |-> pready_o)
+  p_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) started_q |-> pready_o)
   else $error("%m: wait state out of reset");
 
-  p_rdata_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !read_access |-> prdata_o == '0)
+  p_rdata_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_access |-> prdata_o == '0)
   else $error("%m: read data outside a read access");
 
-  p_error_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !access |-> !pslverr_o)
+  p_error_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !access |-> !pslverr_o)
   else $error("%m: PSLVERR outside an access");
 
-  p_unmapped: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done && !mapped |-> pslverr_o)
+  p_unmapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done && !mapped |-> pslverr_o)
   else $error("%m: unmapped address %h without PSLVERR", paddr_i);
 
-  p_mapped: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_mapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       done && mapped && !error_allowed |-> !pslverr_o)
   else $error("%m: PSLVERR on mapped address %h", paddr_i);
 
-  p_reserved: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_done && mapped |-> (prdata_o & ~defined) == '0)
   else $error("%m: reserved bits set in a read of %h", paddr_i);
 
-  p_shadow_read: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_shadow_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       read_done && shadow_known |-> prdata_o == shadow_read)
   else $error("%m: shadow read of %h differs", paddr_i);
 
-  p_commit_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_o |-> bist_commit_i || arm_write)
+  p_commit_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |-> bist_commit_i || arm_write)
   else $error("%m: commit without an ARM write");
 
-  p_disarm_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      disarm_o |-> bist_end_i || disarm_write)
+  p_disarm_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) disarm_o |-> bist_end_i || disarm_write)
   else $error("%m: disarm without a DISARM write");
 
-  p_active_holds: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      started_q && !(commit_o && !bist_commit_i) |=> active_rest == $past(active_rest))
+  p_active_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_q && !(commit_o && !bist_commit_i) |=> active_rest == $past(
+      active_rest
+  ))
   else $error("%m: active set changed without a commit");
 
-  p_mode_holds: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_mode_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       started_q && !(commit_o && !bist_commit_i) && !(bist_commit_i && !Strict)
-      |=> single_shot_o == $past(single_shot_o))
+      |=> single_shot_o == $past(
+      single_shot_o
+  ))
   else $error("%m: active MODE changed without a commit");
 
-  p_active_copy: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_o && !bist_commit_i |=> holdoff_cfg_o == $past(expect_holdoff)
-      && branch_cfg_o[0][0] == $past(expect_branch) && single_shot_o == $past(mode_q[0])
-      && counter_cfg_o[0].limit == $past(expect_counter_limit))
+  p_active_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_o && !bist_commit_i |=> holdoff_cfg_o == $past(
+      expect_holdoff
+  ) && branch_cfg_o[0][0] == $past(
+      expect_branch
+  ) && single_shot_o == $past(
+      mode_q[0]
+  ) && counter_cfg_o[0].limit == $past(
+      expect_counter_limit
+  ))
   else $error("%m: commit did not copy the shadows");
 
-  p_epoch: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_o |=> epoch_o != $past(epoch_o))
+  p_epoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_o |=> epoch_o != $past(epoch_o))
   else $error("%m: commit without a new epoch");
 `endif
 

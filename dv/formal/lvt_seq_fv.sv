@@ -11,40 +11,40 @@ module lvt_seq_fv
     parameter int unsigned MAX_LENGTH = 3 * SPC,  // timer and holdoff lengths
     parameter int unsigned MAX_COUNT = 3  // counter limits and holdoff events
 ) (
-    input logic                                                     clk_i,
-    input logic                                                     rst_ni,
-    input logic                                                     commit_i,
-    input logic                                                     disarm_i,
-    input logic         [             EpochW-1:0]                   epoch_i,
-    input logic                                                     single_shot_i,
-    input branch_cfg_t  [         NUM_STATES-1:0][ NumBranches-1:0] branch_cfg_i,
-    input counter_cfg_t [       NUM_COUNTERS-1:0]                   counter_cfg_i,
-    input timer_cfg_t   [         NUM_TIMERS-1:0]                   timer_cfg_i,
-    input holdoff_cfg_t                                             holdoff_cfg_i,
-    input slot_cfg_t    [          NUM_SLOTS-1:0]                   slot_cfg_i,
-    input cond_cfg_t    [     NUM_CONDITIONS-1:0]                   cond_cfg_i,
-    input word_tag_t                                                tag_i,
-    input logic         [     NUM_CONDITIONS-1:0][         SPC-1:0] fire_i,
-    input logic         [     NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_i,
-    input field_id_e    [     NUM_CONDITIONS-1:0][         SPC-1:0] field_i,
-    input word_tag_t                                                line_tag_i
+    input logic                                                            clk_i,
+    input logic                                                            rst_ni,
+    input logic                                                            commit_i,
+    input logic                                                            disarm_i,
+    input logic         [        EpochW-1:0]                               epoch_i,
+    input logic                                                            single_shot_i,
+    input branch_cfg_t  [    NUM_STATES-1:0][NumBranches-1:0]              branch_cfg_i,
+    input counter_cfg_t [  NUM_COUNTERS-1:0]                               counter_cfg_i,
+    input timer_cfg_t   [    NUM_TIMERS-1:0]                               timer_cfg_i,
+    input holdoff_cfg_t                                                    holdoff_cfg_i,
+    input slot_cfg_t    [     NUM_SLOTS-1:0]                               slot_cfg_i,
+    input cond_cfg_t    [NUM_CONDITIONS-1:0]                               cond_cfg_i,
+    input word_tag_t                                                       tag_i,
+    input logic         [NUM_CONDITIONS-1:0][        SPC-1:0]              fire_i,
+    input logic         [NUM_CONDITIONS-1:0][        SPC-1:0][SourceW-1:0] source_i,
+    input field_id_e    [NUM_CONDITIONS-1:0][        SPC-1:0]              field_i,
+    input word_tag_t                                                       line_tag_i
 );
 
-  word_tag_t                                tag;
-  logic                                     trigger;
-  logic         [       PosW-1:0]           trig_pos;
-  logic         [     StateW-1:0]           trig_state;
-  logic         [    SourceW-1:0]           trig_source;
-  field_id_e                                trig_field;
-  logic                                     rearm;
-  logic         [       PosW-1:0]           rearm_pos;
-  arm_state_e                               arm_state;
-  logic         [     StateW-1:0]           state;
-  logic                                     overrun;
-  logic                                     step_overrun;
-  logic         [  NUM_SLOTS-1:0]           slot_enable;
-  logic         [  NUM_SLOTS-1:0]           slot_restart;
-  logic         [  NUM_SLOTS-1:0]           slot_run;
+  word_tag_t                  tag;
+  logic                       trigger;
+  logic       [     PosW-1:0] trig_pos;
+  logic       [   StateW-1:0] trig_state;
+  logic       [  SourceW-1:0] trig_source;
+  field_id_e                  trig_field;
+  logic                       rearm;
+  logic       [     PosW-1:0] rearm_pos;
+  arm_state_e                 arm_state;
+  logic       [   StateW-1:0] state;
+  logic                       overrun;
+  logic                       step_overrun;
+  logic       [NUM_SLOTS-1:0] slot_enable;
+  logic       [NUM_SLOTS-1:0] slot_restart;
+  logic       [NUM_SLOTS-1:0] slot_run;
 
   // INPUT RULES
   // Reset in the first clock and no self-test session. The active configuration is legal
@@ -53,15 +53,36 @@ module lvt_seq_fv
   // Lengths and counts are cut to a few values to keep the proof small. Words arrive in order
   // and carry the current or the previous epoch, and once a word of the current epoch has
   // reached the sequencer no older word follows it. Two commits in flight are not covered.
-  logic started_q = 1'b0;
-  logic commit_q;
-  logic current_seen_q;
-  logic [EpochW-1:0] epoch_q;
-  logic [$bits(branch_cfg_i)+$bits(counter_cfg_i)+$bits(timer_cfg_i)+$bits(holdoff_cfg_i)
-      +$bits(slot_cfg_i)+$bits(cond_cfg_i)+1+EpochW-1:0] config_now, config_q;
+  logic                       started_q = 1'b0;
+  logic                       commit_q;
+  logic                       current_seen_q;
+  logic       [   EpochW-1:0] epoch_q;
+  logic [$bits(
+branch_cfg_i
+)+$bits(
+counter_cfg_i
+)+$bits(
+timer_cfg_i
+)+$bits(
+holdoff_cfg_i
+)
+      +$bits(
+slot_cfg_i
+)+$bits(
+cond_cfg_i
+)+1+EpochW-1:0]
+      config_now, config_q;
 
-  assign config_now = {branch_cfg_i, counter_cfg_i, timer_cfg_i, holdoff_cfg_i, slot_cfg_i,
-                       cond_cfg_i, single_shot_i, epoch_i};
+  assign config_now = {
+    branch_cfg_i,
+    counter_cfg_i,
+    timer_cfg_i,
+    holdoff_cfg_i,
+    slot_cfg_i,
+    cond_cfg_i,
+    single_shot_i,
+    epoch_i
+  };
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
@@ -85,10 +106,14 @@ module lvt_seq_fv
         assume (branch_cfg_i[s][b].window != 2'd3);
         assume (branch_cfg_i[s][b].action != 2'd3);
         assume (32'(branch_cfg_i[s][b].target) < NUM_STATES);
-        if (branch_cfg_i[s][b].kind == BR_COND) assume (32'(branch_cfg_i[s][b].index) < NUM_CONDITIONS);
-        if (branch_cfg_i[s][b].kind == BR_COUNTER) assume (32'(branch_cfg_i[s][b].index) < NUM_COUNTERS);
-        if (branch_cfg_i[s][b].kind == BR_TIMEOUT) assume (32'(branch_cfg_i[s][b].index) < NUM_TIMERS);
-        if (branch_cfg_i[s][b].window != WIN_NONE) assume (32'(branch_cfg_i[s][b].window_timer) < NUM_TIMERS);
+        if (branch_cfg_i[s][b].kind == BR_COND)
+          assume (32'(branch_cfg_i[s][b].index) < NUM_CONDITIONS);
+        if (branch_cfg_i[s][b].kind == BR_COUNTER)
+          assume (32'(branch_cfg_i[s][b].index) < NUM_COUNTERS);
+        if (branch_cfg_i[s][b].kind == BR_TIMEOUT)
+          assume (32'(branch_cfg_i[s][b].index) < NUM_TIMERS);
+        if (branch_cfg_i[s][b].window != WIN_NONE)
+          assume (32'(branch_cfg_i[s][b].window_timer) < NUM_TIMERS);
       end
     end
     for (int k = 0; k < NUM_COUNTERS; k++) begin

@@ -8,17 +8,17 @@ module lvt_stamp_fv
     input logic                    rst_ni,
     input logic                    commit_i,
     input logic                    disarm_i,
-    input logic       [EpochW-1:0] epoch_i,
+    input logic      [ EpochW-1:0] epoch_i,
     input logic                    single_shot_i,
     input logic                    test_i,
     input word_tag_t               tag_i,
     input logic                    trigger_i,
-    input logic       [  PosW-1:0] trig_pos_i,
-    input logic       [StateW-1:0] trig_state_i,
+    input logic      [   PosW-1:0] trig_pos_i,
+    input logic      [ StateW-1:0] trig_state_i,
     input logic      [SourceW-1:0] trig_source_i,
     input field_id_e               trig_field_i,
     input logic                    rearm_i,
-    input logic       [  PosW-1:0] rearm_pos_i
+    input logic      [   PosW-1:0] rearm_pos_i
 );
 
   logic              trigger;
@@ -33,7 +33,7 @@ module lvt_stamp_fv
   // INPUT RULES
   // Reset in the first clock, then the sequencer's output rules: a result sits on a valid word
   // and names a position inside it.
-  logic started_q = 1'b0;
+  logic              started_q = 1'b0;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
 

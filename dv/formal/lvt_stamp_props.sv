@@ -8,43 +8,43 @@ module lvt_stamp_props
     input logic                    rst_ni,
     input logic                    commit_i,
     input logic                    disarm_i,
-    input logic       [EpochW-1:0] epoch_i,
+    input logic      [ EpochW-1:0] epoch_i,
     input logic                    single_shot_i,
     input logic                    test_i,
     input word_tag_t               tag_i,
     input logic                    trigger_i,
-    input logic       [  PosW-1:0] trig_pos_i,
-    input logic       [StateW-1:0] trig_state_i,
+    input logic      [   PosW-1:0] trig_pos_i,
+    input logic      [ StateW-1:0] trig_state_i,
     input logic      [SourceW-1:0] trig_source_i,
     input field_id_e               trig_field_i,
     input logic                    rearm_i,
-    input logic       [  PosW-1:0] rearm_pos_i,
+    input logic      [   PosW-1:0] rearm_pos_i,
     input logic                    trigger_o,
     input record_t                 record_o,
-    input logic       [      31:0] trig_count_o,
+    input logic      [       31:0] trig_count_o,
     input record_t                 last_record_o,
     input logic                    last_valid_o,
-    input logic       [   TsW-1:0] rearm_ts_o,
+    input logic      [    TsW-1:0] rearm_ts_o,
     input logic                    rearm_valid_o,
     input logic                    single_trigger_o
 );
 
   // REFERENCE
   // Sample time is counted here from the tags, apart from the unit's own counter.
-  logic           current;
-  logic           accept;
-  logic           accept_rearm;
-  logic [TsW-1:0] words_q;
-  logic [TsW-1:0] word_ts;
-  record_t        expect_d;
-  record_t        expect_q;
-  logic           expect_trigger_q;
-  logic           expect_single_q;
-  logic [   31:0] expect_count_q;
-  logic [TsW-1:0] expect_rearm_ts_q;
-  logic           expect_rearm_valid_q;
-  logic           expect_last_valid_q;
-  logic           started_q;
+  logic              current;
+  logic              accept;
+  logic              accept_rearm;
+  logic    [TsW-1:0] words_q;
+  logic    [TsW-1:0] word_ts;
+  record_t           expect_d;
+  record_t           expect_q;
+  logic              expect_trigger_q;
+  logic              expect_single_q;
+  logic    [   31:0] expect_count_q;
+  logic    [TsW-1:0] expect_rearm_ts_q;
+  logic              expect_rearm_valid_q;
+  logic              expect_last_valid_q;
+  logic              started_q;
 
   assign current = tag_i.valid && (tag_i.epoch == epoch_i) && !test_i;
   assign accept = trigger_i && current && !commit_i && !disarm_i;
@@ -73,7 +73,7 @@ module lvt_stamp_props
       started_q <= 1'b1;
       if (tag_i.valid && !test_i) words_q <= words_q + TsW'(1);
       expect_trigger_q <= accept;
-      expect_single_q <= accept && single_shot_i;
+      expect_single_q  <= accept && single_shot_i;
       if (accept) begin
         expect_q <= expect_d;
         expect_count_q <= expect_count_q + 32'd1;
@@ -103,28 +103,35 @@ module lvt_stamp_props
   end
 `else
   // SIMULATION
-  p_record_once: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |=> trigger_o && record_o == $past(expect_d))
+  p_record_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |=> trigger_o && record_o == $past(
+      expect_d
+  ))
   else $error("%m: accepted trigger without its record one clock later");
 
-  p_no_extra_record: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !accept |=> !trigger_o)
+  p_no_extra_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !accept |=> !trigger_o)
   else $error("%m: record without an accepted trigger");
 
-  p_record_holds: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !accept |=> $stable(record_o))
+  p_record_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !accept |=> $stable(record_o))
   else $error("%m: record changed between triggers");
 
-  p_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       started_q |-> trig_count_o == expect_count_q)
   else $error("%m: trigger count differs from the records");
 
-  p_single: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  p_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       started_q |-> single_trigger_o == expect_single_q)
   else $error("%m: single-shot flag differs");
 
-  p_rearm_ts: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept_rearm |=> rearm_valid_o && rearm_ts_o == $past(word_ts + TsW'(rearm_pos_i)))
+  p_rearm_ts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept_rearm |=> rearm_valid_o && rearm_ts_o == $past(
+      word_ts + TsW'(rearm_pos_i)
+  ))
   else $error("%m: re-arm timestamp differs");
 `endif
 

@@ -18,12 +18,12 @@ module lvt_top_props
   localparam int unsigned Delay = 11;
   localparam int unsigned SpcBits = $clog2(SPC);
 
-  logic                             accepted;
-  logic [TsW-1:0]                   words_q;  // words accepted since reset
-  logic [Delay-1:0]                 accepted_q;
-  logic [Delay-1:0][TsW-1:0]        words_history_q;
-  logic                             latency_ok;
-  logic                             word_ok;
+  logic                      accepted;
+  logic [  TsW-1:0]          words_q;  // words accepted since reset
+  logic [Delay-1:0]          accepted_q;
+  logic [Delay-1:0][TsW-1:0] words_history_q;
+  logic                      latency_ok;
+  logic                      word_ok;
 
   assign accepted = sample_valid_i && sample_ready_o && !test_busy_i;
 
@@ -44,12 +44,12 @@ module lvt_top_props
       == (TsW - SpcBits)'(words_history_q[Delay-1] - TsW'(1));
 
 `ifndef FORMAL
-  p_record_latency: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trigger_o |-> latency_ok)
+  p_record_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trigger_o |-> latency_ok)
   else $error("%m: record not 11 clocks after the word following its deciding word");
 
-  p_record_word: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trigger_o |-> word_ok)
+  p_record_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trigger_o |-> word_ok)
   else $error("%m: record timestamp %0d outside the deciding word", record_o.timestamp);
 `endif
 

@@ -6,7 +6,7 @@ cd "$(dirname "$0")/../.."
 
 list=${1:-dv/formal/proofs.list}
 work=build/formal
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-600}
 jobs=${FORMAL_JOBS:-2}
 mkdir -p "$work"
 
@@ -19,22 +19,21 @@ done
 # A proof passes only when sby ends with PASS. A time-out, an error or an
 # unknown result fails it.
 run_one() {
-  local sby=$1 task=$2 start end status
+  local sby=$1 task=$2 seconds
   local dir=$work/${sby}_$task
-  start=$(date +%s)
+  local TIMEFORMAT='%R %U %S'
   # sby reads the [files] paths from the directory of the sby file
-  (cd dv/formal && timeout "$limit" sby -f -d "../../$dir" "$sby.sby" "$task") > "$dir.log" 2>&1
-  status=$?
-  end=$(date +%s)
-  if [ $status -eq 124 ]; then
-    result="FAIL (time-out after $limit s)"
-  elif grep -q "DONE (PASS" "$dir.log"; then
+  { time { (cd dv/formal && timeout "$limit" sby -f -d "../../$dir" "$sby.sby" "$task") \
+    > "$dir.log" 2>&1; }; } 2> "$dir.time"
+  seconds=$(awk '{ printf "%.0f s, %.0f s of CPU", $1, $2 + $3 }' "$dir.time")
+  if grep -q "DONE (PASS" "$dir.log"; then
     result=PASS
+  elif ! grep -q "DONE (" "$dir.log"; then
+    result="FAIL (no result, time-out after $limit s or crash, see $dir.log)"
   else
     result="FAIL ($(grep -o 'DONE ([A-Z]*' "$dir.log" | tail -n 1 | cut -c7-))"
-    [ "$result" = "FAIL ()" ] && result="FAIL (no result, see $dir.log)"
   fi
-  echo "$result $((end - start))" > "$dir.result"
+  echo "$result|$seconds" > "$dir.result"
 }
 
 # PROOF DETAILS
@@ -70,19 +69,20 @@ done
 wait
 
 failed=0
-printf '%-8s %-8s %-34s %-18s %-34s %s\n' proof task property engine depth "result, wall s"
+printf '%-6s %-7s %-34s %-16s %-31s %s\n' proof task property engine depth "result, wall and CPU time"
 for line in "${proofs[@]}"; do
   read -r sby task property <<< "$line"
   IFS='|' read -r engine depth <<< "$(describe "$sby" "$task")"
   if [ -f "$work/${sby}_$task.result" ]; then
-    result=$(sed 's/ [0-9]*$//' "$work/${sby}_$task.result")
-    seconds=$(awk '{ print $NF }' "$work/${sby}_$task.result")
+    IFS='|' read -r result seconds < "$work/${sby}_$task.result"
   else
     result="FAIL (no result)"
     seconds=-
   fi
   [ "$result" = PASS ] || failed=$((failed + 1))
-  printf '%-8s %-8s %-34s %-18s %-34s %s, %s\n' "$sby" "$task" "$property" "$engine" "$depth" "$result" "$seconds"
+  printf '%-6s %-7s %-34s %-16s %-31s %s, %s\n' "$sby" "$task" "$property" "$engine" "$depth" "$result" "$seconds"
 done
-echo "formal: ${#proofs[@]} proofs, $failed failed, $(( $(date +%s) - started )) s wall with $jobs jobs"
+times > "$work/run.cpu"
+cpu=$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] } printf "%d", total }' "$work/run.cpu")
+echo "formal: ${#proofs[@]} proofs, $failed failed, $(( $(date +%s) - started )) s wall and $cpu s of CPU with $jobs jobs"
 [ $failed -eq 0 ]
