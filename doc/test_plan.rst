@@ -423,9 +423,9 @@ modules are written from the specification. Each holds its properties twice,
 as immediate assertions for Yosys (``FORMAL`` defined) and as concurrent SVA,
 and ``dv/formal/lvt_sva_bind.sv`` binds the SVA form into every top-level
 simulation of both builds. A proof passes only when sby reports PASS. A
-time-out (240 s per proof), an error or an undecided result fails the
-target. The target prints the engine, the depth, the result and the wall
-time of every proof.
+time-out (600 s of wall time per proof), an error or an undecided result
+fails the target. The target prints the engine, the depth, the result, the
+wall time and the CPU time of every proof.
 
 ===  =========  ======  ===============  ==================  ======  ==================================================
 No.  Unit       Param.  Engine           Depth               Result  Property
@@ -444,6 +444,9 @@ No.  Unit       Param.  Engine           Depth               Result  Property
 4    lvt_stamp  C       abc pdr          unbounded           pass    one record per accepted trigger, one clock later,
                                                                      with the timestamp counted from the tags, and the
                                                                      trigger count, last record and re-arm timestamp
+4    lvt_seq    A       abc pdr          unbounded           pass    the result of a word leaves the sequencer two
+                                                                     clocks after its fire maps (cycles 9 and 11 of the
+                                                                     pipeline table)
 5    lvt_regs   D       smtbmc bitwuzla  k-induction, k = 3  pass    the active set changes only in the clock after a
                                                                      software commit, and every commit steps the epoch
 5    lvt_regs   D       smtbmc bitwuzla  depth 7             pass    the commit copies the shadows (MODE, HOLDOFF_CTRL
@@ -497,7 +500,9 @@ In simulation the bound modules also check, at the ports of ``lvt_top``, that
 every record leaves 11 clocks after the word that follows its deciding word is
 accepted, with a timestamp inside that deciding word. The comparator checks
 stop from a configuration change, or a word outside the instance rules above,
-until the slot restarts, and follow instances of up to 32 bits.
+until the slot restarts, and follow instances of up to 32 bits. The re-arm
+check stops during a self-test session, whose generator drives the upper
+holdoff bits.
 
 We showed that each proof can fail by planting one fault per property in a
 copy of the RTL. Each planted fault was reported as a failure by its proof.

@@ -86,7 +86,8 @@ module lvt_seq_props
 
   // RE-ARM AFTER TIME HOLDOFF
   // After a trigger at position p the re-arm sample is p + H samples on. The count runs over the
-  // valid words at the outputs and expects the re-arm in the word that holds that sample.
+  // valid words at the outputs and expects the re-arm in the word that holds that sample. A
+  // self-test session drives the upper holdoff bits from its generator, so it stops the count.
   localparam int unsigned RemW = TimeW + 2;
 
   logic            waiting_q;
@@ -95,15 +96,15 @@ module lvt_seq_props
   logic            rearm_on_time;
   logic            rearm_not_early;
 
-  assign due = waiting_q && tag_o.valid && remaining_q < RemW'(SPC);
+  assign due = waiting_q && !test_i && tag_o.valid && remaining_q < RemW'(SPC);
   assign rearm_on_time = !due || (rearm_o && RemW'(rearm_pos_o) == remaining_q);
-  assign rearm_not_early = !(waiting_q && !due) || !rearm_o;
+  assign rearm_not_early = !(waiting_q && !test_i && !due) || !rearm_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q   <= 1'b0;
       remaining_q <= '0;
-    end else if (commit_i || disarm_i) begin
+    end else if (commit_i || disarm_i || test_i) begin
       waiting_q <= 1'b0;
     end else if (trigger_o && !single_q && !holdoff_cfg_i.by_events) begin
       waiting_q   <= 1'b1;
@@ -199,7 +200,7 @@ module lvt_seq_props
   else $error("%m: no re-arm at the holdoff expiry sample");
 
   p_rearm_not_early :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q && !due |-> !rearm_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q && !test_i && !due |-> !rearm_o)
   else $error("%m: re-arm before the holdoff expiry");
 `endif
 
