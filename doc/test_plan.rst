@@ -504,9 +504,6 @@ until the slot restarts, and follow instances of up to 32 bits. The re-arm
 check stops during a self-test session, whose generator drives the upper
 holdoff bits.
 
-We showed that each proof can fail by planting one fault per property in a
-copy of the RTL. Each planted fault was reported as a failure by its proof.
-
 Mutants
 -------
 
