@@ -352,9 +352,10 @@ built yet, with its reason.
   self-test units in `make bist-coverage`.
 - `lvt_regs` copies the shadow of `MODE` to the active set at a self-test
   session's commit, which the specification defines as a commit without a
-  shadow copy, so a `MODE` write during a session takes effect before the
-  next ARM. The strict proof fails (`make formal-known`), and `make formal`
-  and the bound simulation checks allow the copy at a session's commit.
+  shadow copy. We know of no effect at the block's ports, because the
+  sequencer ignores single shot during a session and is disarmed after it.
+  The strict proof fails (`make formal-known`), and `make formal` and the
+  bound simulation checks allow the copy at a session's commit.
 - The formal proofs see the sequencer state only as `state_o`, an encoded
   index, so "one state at a time" is proven only as far as that port shows
   it (state in range, no state beside a pseudo-state). The re-arm after event
