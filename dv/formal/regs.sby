@@ -1,7 +1,11 @@
 # lvt_regs: APB handshake, reserved bits, unmapped addresses, no transfer in reset, and the
 # active set changing only in the clock after a commit, copied from the shadows.
-# One slot, 2 states, 1 counter, 1 timer, 2 conditions, 4 channels. APB master rules and
-# session commits only while busy are assumed; status and signature inputs are free.
+# One slot, 2 states, 1 counter, 1 timer, 2 conditions, 4 channels. The APB master keeps the
+# protocol, a session commits or ends only while busy and out of reset, the status and
+# signature inputs are free, and the reset may be asserted in any clock.
+# prove: the properties that k-induction closes. shadow: with the shadow model, the ID and the
+# reserved bits, which need the register contents, bounded. known: the strict MODE check,
+# which fails on the current RTL.
 [tasks]
 prove
 shadow

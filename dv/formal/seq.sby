@@ -1,5 +1,6 @@
 # lvt_seq: one state at a time (as far as the ports show it), no trigger while disarmed, done
-# or in holdoff, and the re-arm in the word of the time holdoff's expiry sample.
+# or in holdoff, the result two clocks after its fire maps, and the re-arm in the word of the
+# time holdoff's expiry sample.
 # SPC 4, one slot, 2 states, 1 counter, 1 timer, 2 conditions, no self-test session.
 # Configuration legal and stable between commits; timer and holdoff lengths SPC to 3 SPC,
 # counter limits and holdoff events 1 to 3. Fire maps, sources and tags are free, apart from
