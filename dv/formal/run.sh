@@ -54,6 +54,7 @@ describe() {
 }
 
 mapfile -t proofs < <(grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$' "$list")
+[ ${#proofs[@]} -gt 0 ] || { echo "formal: FAIL, $list lists no proof"; exit 1; }
 started=$(date +%s)
 running=0
 for line in "${proofs[@]}"; do
