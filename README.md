@@ -118,7 +118,7 @@ synthesis figures come from `make synth-unit`.
 | Mutants | every one killed or proved equivalent | 43 of 54 rows killed, 1 proved equivalent by eqy, 2 waived, 8 lines gone (see `dv/mutants/results.md`) | `make ci`, `make mutants` |
 | 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
 | Self-test stuck-at coverage | at least 90% | 37.3% on a sample of 8,192 faults (see Self-test fault coverage) | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3 --jobs 7"` |
-| Formal proofs at small sizes, each bounded proof with its depth | every proof passes | 5 of 5 proofs pass, 3 unbounded and 2 bounded (depths 7 and 8), in 258 s of wall time and 171 s of CPU with 2 jobs on the shared machine at a load average of about 25 on 8 cores (see the test plan's Formal properties) | `make formal` |
+| Formal proofs at small sizes, each bounded proof with its depth | every proof passes | 5 of 5 proofs pass, 3 unbounded and 2 bounded (depths 7 and 8), in 258 s of wall time and 171 s of CPU with 2 jobs on the shared machine at a load average of about 20 on 8 cores (see the test plan's Formal properties) | `make formal` |
 
 `make synth-unit` times each unit alone with the large build's parameters
 (Yosys with the slang front end, IHP SG13G2 standard cells, OpenSTA without
