@@ -32,11 +32,15 @@ class lvt_model_bitrec;
   // LIN break
   longint low_from;  // falling edge of the current low period, -1 when none
 
-  // CAN hard sync
-  int unsigned recessive_run;
+  // UART and LIN start candidates, pending start decisions in edge order
+  longint candidate_edge[$];
+  longint candidate_decision[$];
 
-  // false starts of the last word, each holding a decision lane
+  // false starts of the last word, for tracing only
   longint false_starts[$];
+
+  // CAN hard sync
+  longint recessive_run;  // high samples since the last rising edge, saturated at H
 
   // I2C
   bit captured;
@@ -66,6 +70,8 @@ class lvt_model_bitrec;
     idle_wait = 1;
     idle_from = -1;
     low_from = -1;
+    candidate_edge.delete();
+    candidate_decision.delete();
     recessive_run = 0;
     capture_valid = 0;
   endfunction
@@ -76,6 +82,11 @@ class lvt_model_bitrec;
 
   static function longint ceil_fixed(longint value);
     return (value + (longint'(1) << FracW) - 1) >>> FracW;
+  endfunction
+
+  // H = ceil(9.5 T) in whole samples
+  function longint idle_threshold();
+    return (cfg.period_fixed[slot] * 19 + 511) >>> (FracW + 1);
   endfunction
 
   function longint apply_floor(longint sample);
@@ -188,6 +199,7 @@ class lvt_model_bitrec;
     bit is_can;
     bit is_lin;
     bit start_ok;
+    bit started;
     longint sample;
 
     is_can = (cfg.proto[slot] == PROTO_CAN);
@@ -210,19 +222,18 @@ class lvt_model_bitrec;
         end
       end
 
-      // CAN hard sync after nine recessive decisions, on the first falling
-      // edge in the window of the next bit. It is that bit's one sync, so a
-      // second falling edge before the decision is ignored.
+      // CAN hard sync after H high samples, from the restart word on
       if (is_can) begin
-        if (falling && recessive_run >= 9 && !resynced && sample <= window_end) begin
+        if (falling && recessive_run >= idle_threshold()) begin
           hard_sync(sample);
         end else if (!hunting && !resynced && falling && sample <= window_end) begin
           soft_resync(sample);
         end
+        if (!now) recessive_run = 0;
+        else if (recessive_run < idle_threshold()) recessive_run++;
         if (!hunting && sample == next_decision) begin
           emit(decisions, sample, now, first_after_sync);
           first_after_sync = 0;
-          recessive_run = now ? recessive_run + 1 : 0;
           bit_start = next_start;
           schedule_next();
         end
@@ -232,7 +243,34 @@ class lvt_model_bitrec;
       // UART idle wait: a high run from the restart word or the last rising edge
       if (rising) idle_from = sample;
 
-      // hard sync from hunting
+      // start candidates, each decided at its own start sample
+      started = 0;
+      while (hunting && candidate_decision.size() > 0 && candidate_decision[0] == sample) begin
+        if (!now) begin
+          started = 1;
+          break;
+        end
+        false_starts.push_back(sample);
+        void'(candidate_edge.pop_front());
+        void'(candidate_decision.pop_front());
+      end
+
+      // The first candidate read low starts the frame at its own edge, and
+      // the later candidates fall inside the frame.
+      if (started) begin
+        emit(decisions, sample, 0, 1);
+        idle_wait = 0;
+        idle_from = -1;
+        hunting = 0;
+        bit_index = 1;
+        bit_start = candidate_edge[0] << FracW;
+        candidate_edge.delete();
+        candidate_decision.delete();
+        schedule_next();
+        continue;
+      end
+
+      // a new candidate on every falling edge while hunting
       if (hunting) begin
         start_ok = falling && sample > hunt_after;
         if (start_ok && idle_wait && !is_lin) begin
@@ -245,7 +283,9 @@ class lvt_model_bitrec;
         // from it leaves later edges free of the wait.
         if (start_ok) begin
           idle_wait = 0;
-          hard_sync(sample);
+          candidate_edge.push_back(sample);
+          candidate_decision.push_back(
+              apply_floor(floor_fixed((sample << FracW) + cfg.sample_point_fixed[slot])));
         end
         continue;
       end
@@ -254,20 +294,9 @@ class lvt_model_bitrec;
       // soft resync, first edge of the window only
       if (!resynced && now != prior && sample <= window_end) soft_resync(sample);
 
-      // A start bit decided high is a false start. It emits nothing and
-      // leaves the floor history alone, so the next start decision is only
-      // held off by the last decision actually emitted.
-      if (sample == next_decision && bit_index == 0 && now) begin
-        false_starts.push_back(sample);
-        hunting = 1;
-        hunt_after = sample;
-        continue;
-      end
-
       // decision
       if (sample == next_decision) begin
-        emit(decisions, sample, now, bit_index == 0);
-        if (bit_index == 0) idle_wait = 0;
+        emit(decisions, sample, now, 0);
         bit_start = next_start;
         bit_index++;
 

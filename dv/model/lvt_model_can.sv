@@ -23,8 +23,6 @@ class lvt_model_can;
 
   can_step_e step;
   int unsigned count;  // bits taken in the current field
-  int unsigned recessive;  // consecutive recessive decisions
-  int unsigned needed;  // recessive decisions before a start of frame
   bit stuffing;
   int unsigned run_length;
   bit run_value;
@@ -47,8 +45,6 @@ class lvt_model_can;
 
   function void restart();
     step = CAN_HUNT;
-    recessive = 0;
-    needed = 11;
   endfunction
 
   static function bit [14:0] crc_step(bit [14:0] crc, bit value);
@@ -59,11 +55,9 @@ class lvt_model_can;
     return crc;
   endfunction
 
-  // the frame ends with an error, and hunting needs 11 recessive bits again
+  // the frame ends with an error, and the next start of frame needs the idle threshold
   function void fail();
     step = CAN_HUNT;
-    recessive = 0;
-    needed = 11;
   endfunction
 
   function void next_field(can_step_e next);
@@ -79,17 +73,9 @@ class lvt_model_can;
     value = decision.value;
     lane  = lvt_model_lanes::empty(pos);
 
-    // start of frame
+    // start of frame, a dominant decision with the frame-start flag of bit recovery
     if (step == CAN_HUNT) begin
-      if (value) begin
-        recessive++;
-        return;
-      end
-      if (recessive < needed) begin
-        recessive = 0;
-        return;
-      end
-      recessive = 0;
+      if (value || !decision.sof) return;
       markers.push_back(lvt_model_lanes::marker(1, 0, FIELD_NONE, pos));
       lanes.push_back(lvt_model_lanes::field_bit(CAN_SOF, 0, 0, 0, 1, 1, 1, 1, pos));
       crc = crc_step(0, 0);
@@ -103,7 +89,6 @@ class lvt_model_can;
       next_field(CAN_BASE_ID);
       return;
     end
-    recessive = value ? recessive + 1 : 0;
 
     // destuffing up to the last CRC bit, and the stuff bit that may follow it
     if (stuffing && run_length == 5) begin
@@ -235,10 +220,7 @@ class lvt_model_can;
         lane = lvt_model_lanes::field_bit(CAN_EOF, 0, value, 6 - count, 7, count == 0, count == 6,
                                           1, pos);
         count++;
-        if (count == 7) begin
-          step   = CAN_HUNT;
-          needed = 9;
-        end
+        if (count == 7) step = CAN_HUNT;
       end
       default: ;
     endcase

@@ -181,7 +181,7 @@ class lvt_model_cfg;
       end
 
       // A rule across several registers is charged to its lowest-addressed
-      // register, so SP < T and T - SJW >= 6.0 report SLOT_PERIOD, not the
+      // register, so SP < T and T - SJW >= 5.0 report SLOT_PERIOD, not the
       // register of the field that broke them.
       value = read(regs, base + 'h10);
       period = longint'(read(regs, base + 'h08) & 32'h01FF_FFFF) * 256 + value[7:0];
@@ -192,7 +192,7 @@ class lvt_model_cfg;
       sjw[s] = value[23:0];
       if (period < 8 * 256 || period > (longint'(1) << 32)) fail(base + 'h08);
       if (sample_point >= period) fail(base + 'h08);
-      if (period - sjw[s] * 256 < 6 * 256) fail(base + 'h08);
+      if (period - sjw[s] * 256 < 5 * 256) fail(base + 'h08);
       if (sample_point < 256) fail(base + 'h0C);
 
       value = read(regs, base + 'h18);

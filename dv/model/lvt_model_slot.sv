@@ -137,9 +137,6 @@ class lvt_model_slot;
           default: ;
         endcase
         lane = i;
-        foreach (bitrec.false_starts[k]) begin
-          if (bitrec.false_starts[k] < decisions[i].sample) lane++;
-        end
         for (int j = lanes_before; j < lanes.size(); j++) lane_decision.push_back(lane);
       end
     end

@@ -765,7 +765,7 @@ module lvt_model_test;
         real actual = nominal * (1.0 + (mismatch - 300) / 10000.0);
         int unsigned start = int'($ceil(nominal * 10)) + $urandom_range(0, 40);
         bit [7:0] data = $urandom();
-        int unsigned sjw = $urandom_range(0, (period - 6 < 4) ? period - 6 : 4);
+        int unsigned sjw = $urandom_range(0, (period - 5 < 4) ? period - 5 : 4);
         int unsigned first_sample;
         int unsigned last_sample;
 
@@ -972,6 +972,10 @@ module lvt_model_test;
 
       regs.delete();
       regs[RegSlotSjw] = 3;
+      check("refused: SJW 3 at T = 8 accepted", model.commit(regs, err_addr));
+
+      regs.delete();
+      regs[RegSlotSjw] = 4;
       regs[RegCounterLimit] = 32'h0100_0001;
       check("refused: period minus SJW refused", !model.commit(regs, err_addr));
       check($sformatf("refused: SJW rule at 0x208 (got 0x%0h)", err_addr), err_addr == 'h208);
@@ -990,7 +994,7 @@ module lvt_model_test;
 
       regs.delete();
       regs[RegSlotSample] = 0;
-      regs[RegSlotSjw] = 3;
+      regs[RegSlotSjw] = 4;
       check("refused: SP and SJW refused", !model.commit(regs, err_addr));
       check($sformatf("refused: SJW before SP at 0x208 (got 0x%0h)", err_addr), err_addr == 'h208);
 
@@ -1074,6 +1078,66 @@ module lvt_model_test;
       check($sformatf("%s: two fields (got %0d)", name, entries.size()), entries.size() == 2);
       check_entry(name, entries, 0, UART_DATA, 0, 'hFF, 109, 165);
       check_entry(name, entries, 1, UART_DATA, 0, data, 209 + gap, 265 + gap);
+    endtask
+
+    // UART GLITCHES BEFORE A START BIT
+    // 8N1 at T = 8, glitch filter off. A 0xFF frame puts its stop decision
+    // at 176, position 0 of a word in both builds, and one-sample low glitches
+    // follow it before a 0x41 frame. Each glitch edge is a start candidate
+    // whose start decision is raised to 182 by the floor when needed. With
+    // SP = 2 the glitches at 177, 179 and 181 are all sampled high (at 182,
+    // 182 and 183), so three false starts come and go in the stop word and
+    // the edge at 184 starts the frame at 186. With SP = 4 the real start
+    // edge comes before 182, so the first glitch candidate reads low and
+    // starts the frame with B0 = 177. The rising edge of data bit 0 then
+    // resyncs by at most SJW 2, and the stop word holds three decisions
+    // (176, 182 and 191) in the large build, two in the small one.
+    task automatic uart_glitch_start(lvt_build_t build, int unsigned sample_point,
+                                     int unsigned sjw, int unsigned lows[$],
+                                     int unsigned start_edge, longint unsigned expected[$],
+                                     int unsigned false_count);
+      string name = $sformatf("uart glitch start spc %0d SP %0d, %0d glitches, start %0d",
+                              build.spc, sample_point, lows.size(), start_edge);
+      lvt_model model = new(build);
+      lvt_model_decision_t all[$];
+      int unsigned first_frame = 176 - 72 - sample_point;
+      int unsigned false_starts = 0;
+      bit [7:0] data = 'h41;
+      bit value;
+
+      regs.delete();
+      regs[RegSlotProto] = PROTO_UART;
+      regs[RegSlotPeriod] = 8;
+      regs[RegSlotSample] = sample_point;
+      regs[RegSlotSjw] = sjw;
+      commit_ok(name, model);
+
+      clear_wave('1);
+      set_level(0, first_frame, 8, 0);
+      foreach (lows[i]) set_level(0, lows[i], 1, 0);
+      set_level(0, start_edge, 8, 0);
+      for (int j = 0; j < 8; j++) set_level(0, start_edge + 8 + 8 * j, 8, data[j]);
+      for (int unsigned w = 0; w < 320 / build.spc; w++) begin
+        push_words(model, w, 1, build.spc);
+        foreach (model.slots[0].decisions[i]) all.push_back(model.slots[0].decisions[i]);
+        false_starts += model.slots[0].bitrec.false_starts.size();
+      end
+
+      for (int k = 0; k < 10; k++) expected.push_front(longint'(first_frame + sample_point + 8 * (9 - k)));
+      check($sformatf("%s: %0d decisions (got %0d)", name, expected.size(), all.size()),
+            all.size() == expected.size());
+      foreach (expected[i]) begin
+        if (i >= all.size()) break;
+        if (i < 10) value = (i != 0);
+        else if (i == 10) value = 0;
+        else if (i < 19) value = data[i-11];
+        else value = 1;
+        check($sformatf("%s: decision %0d at %0d value %0d (got %0d value %0d)", name, i,
+                        expected[i], value, all[i].sample, all[i].value),
+              all[i].sample == expected[i] && all[i].value == value && all[i].sof == (i % 10 == 0));
+      end
+      check($sformatf("%s: %0d false starts (got %0d)", name, false_count, false_starts),
+            false_starts == false_count);
     endtask
 
     // UART IDLE WAIT AFTER A RESTART
@@ -1546,10 +1610,12 @@ module lvt_model_test;
   endtask
 
   // Frame 0x123 and then frame 0x456 after its ACK delimiter, EOF and gap
-  // intermission bits. After a good frame 9 recessive decisions are enough,
-  // so a start of frame in the second intermission bit (gap 1) counts and one
-  // in the first (gap 0) does not. After a NACKed frame the count restarts
-  // at 0 and needs 11, which gap 1 (9 decisions) does not reach.
+  // intermission bits. H is 152 samples at T = 16. The line is high from the
+  // ACK delimiter on, 8 + gap bits, so a start of frame in the third
+  // intermission bit (gap 2, 160 samples) counts and one in the second (gap
+  // 1, 144 samples) does not. A NACKed frame ends at its ACK slot, which
+  // adds the CRC delimiter and the ACK slot to the high run, so gap 0 (10
+  // bits) is enough there.
   task automatic can_back_to_back(bit nack_first, int unsigned gap, bit decoded);
     string name = $sformatf("can back to back nack %0d gap %0d", nack_first, gap);
     lvt_model model = new(large_build);
@@ -1882,9 +1948,9 @@ module lvt_model_test;
 
     // CAN AFTER A RESTART
     // The commit comes after pre_words idle words, so bit 0 starts at
-    // 16 pre_words and decisions fall at 16 pre_words + 12 + 16 k. The frame
-    // at 256 follows 16 recessive decisions with no lead (pre_words 0), 11
-    // with 5 and 10 with 6, and only 11 or more make it a start of frame.
+    // 16 pre_words and decisions fall at 16 pre_words + 12 + 16 k. The start
+    // edge at 256 needs H = 152 high samples from the restart word on, which
+    // 6 lead words leave (160) and 7 do not (144).
     task automatic can_first_frame(int unsigned pre_words, bit decoded);
       string name = $sformatf("can first frame after %0d idle words", pre_words);
       lvt_model model = new(large_build);
@@ -1915,39 +1981,53 @@ module lvt_model_test;
       end
     endfunction
 
-    // Restart at sample 0: decisions at 12 + 16 k from the first one on, with
-    // no frame-start flag. A falling edge at 136 after 8 recessive decisions
-    // only resyncs (phase 8, SJW 2, so the bit starts at 130 and is decided
-    // at 142). The same edge at 152 after 9 is a hard sync, decided at 164
-    // with the frame-start flag.
-    task automatic can_restart_sync(int unsigned recessive);
-      string name = $sformatf("can sync after %0d recessive decisions", recessive);
+    // Restart at sample 0 into a high line, SP = 6.0 and SJW 2. H is
+    // ceil(9.5 T): 152 at T = 16 and 79 at T = 8.25. A falling edge after
+    // H - 1 high samples only resyncs, clamped to 2 samples, and the same
+    // edge after H high samples is a hard sync, decided 6 samples later with
+    // the frame-start flag. No recessive decision carries the flag.
+    task automatic can_restart_sync(longint period_fixed, longint edge_sample);
+      string name = $sformatf("can sync at %0d, period %0d/256", edge_sample, period_fixed);
       lvt_model model = new(large_build);
       lvt_model_decision_t all[$];
-      longint edge_sample = 136 + 16 * (recessive - 8);
-      longint expected = (recessive >= 9) ? edge_sample + 12 : edge_sample - 6 + 12;
-      can_setup();
+      longint threshold = (period_fixed * 19 + 511) / 512;
+      longint nominal;
+      longint expected;
+      bit hard = edge_sample >= threshold;
+      int unsigned index;
+      regs.delete();
+      regs[RegSlotProto] = PROTO_CAN;
+      regs[RegSlotLines] = 0;
+      regs[RegSlotPeriod] = period_fixed >> 8;
+      regs[RegSlotFrac] = period_fixed & 'hFF;
+      regs[RegSlotSample] = 6;
+      regs[RegSlotSjw] = 2;
       commit_ok(name, model);
       clear_wave('1);
       set_level(0, edge_sample, 16, 0);
       collect_decisions(model, 0, 20, all);
-      check($sformatf("%s: first decision at 12 (got %0d)", name, all[0].sample),
-            all[0].sample == 12 && all[0].value && !all[0].sof);
-      for (int unsigned i = 1; i < recessive; i++) begin
-        check($sformatf("%s: decision %0d recessive at %0d (got %0d)", name, i, 12 + 16 * i,
-                        all[i].sample), all[i].sample == 12 + 16 * i && all[i].value);
+
+      // bit k starts at k T until the edge
+      index = 0;
+      while ((index * period_fixed + 6 * 256) / 256 < edge_sample) index++;
+      nominal = index * period_fixed;
+      if (hard) expected = edge_sample + 6;
+      else if ((edge_sample << 8) - nominal > 2 * 256) expected = (nominal + 8 * 256) >> 8;
+      else if (nominal - (edge_sample << 8) > 2 * 256) expected = (nominal + 4 * 256) >> 8;
+      else expected = edge_sample + 6;
+      for (int unsigned i = 0; i < index; i++) begin
+        check($sformatf("%s: decision %0d recessive, no flag", name, i),
+              all[i].value && !all[i].sof);
       end
-      check($sformatf("%s: dominant decision at %0d (got %0d)", name, expected,
-                      all[recessive].sample),
-            all[recessive].sample == expected && !all[recessive].value);
-      check($sformatf("%s: frame-start flag %0d", name, recessive >= 9),
-            all[recessive].sof == (recessive >= 9));
+      check($sformatf("%s: dominant decision at %0d (got %0d)", name, expected, all[index].sample),
+            all[index].sample == expected && !all[index].value);
+      check($sformatf("%s: frame-start flag %0d", name, hard), all[index].sof == hard);
     endtask
 
     // A stuff error on a recessive bit (0x3E0 sends five recessive identifier
-    // bits, and the stuff bit at bus bit 7 is sent recessive too). The count
-    // starts with the decision after the error, so gap recessive bits and then
-    // frame 0x456 need a gap of 11.
+    // bits, and the stuff bit at bus bit 7 is sent recessive too). The line
+    // is high from bus bit 2, so the start of frame of 0x456 follows 6 + gap
+    // high bits and needs gap 4 for H = 152 samples.
     task automatic can_count_after_error(int unsigned gap, bit decoded);
       string name = $sformatf("can count after a stuff error, gap %0d", gap);
       lvt_model model = new(large_build);
@@ -1984,8 +2064,8 @@ module lvt_model_test;
     endtask
 
     // Frame 0x123 with a dominant seventh EOF bit (an overload, value 0x7E)
-    // ends cleanly, so 9 recessive bits after it are enough for the start of
-    // frame of 0x456 and 8 are not.
+    // ends cleanly, and the start of frame of 0x456 needs 10 recessive bits
+    // after it (H = 152 samples), 9 being too few.
     task automatic can_dominant_last_eof(int unsigned gap, bit decoded);
       string name = $sformatf("can dominant seventh eof, gap %0d", gap);
       lvt_model model = new(large_build);
@@ -2259,6 +2339,18 @@ module lvt_model_test;
       refused_commit();
       field_log();
       for (int unsigned gap = 2; gap <= 5; gap++) false_start(gap);
+      uart_glitch_start(large_build, 2, 0, '{177, 179, 181}, 184,
+                        '{186, 194, 202, 210, 218, 226, 234, 242, 250, 258}, 3);
+      uart_glitch_start(small_build, 2, 0, '{177, 179, 181}, 184,
+                        '{186, 194, 202, 210, 218, 226, 234, 242, 250, 258}, 3);
+      uart_glitch_start(large_build, 2, 0, '{177}, 184,
+                        '{186, 194, 202, 210, 218, 226, 234, 242, 250, 258}, 1);
+      uart_glitch_start(large_build, 4, 2, '{177}, 179,
+                        '{182, 191, 199, 207, 215, 223, 231, 239, 247, 255}, 0);
+      uart_glitch_start(small_build, 4, 2, '{177}, 179,
+                        '{182, 191, 199, 207, 215, 223, 231, 239, 247, 255}, 0);
+      uart_glitch_start(large_build, 4, 2, '{177, 179}, 181,
+                        '{182, 191, 201, 209, 217, 225, 233, 241, 249, 257}, 0);
       uart_idle_wait(0, 160, 1);
       uart_idle_wait(0, 159, 0);
       uart_idle_wait(40, 200, 1);
@@ -2275,10 +2367,10 @@ module lvt_model_test;
       can_crc_error();
       can_form_and_ack(1);
       can_form_and_ack(0);
-      can_back_to_back(0, 1, 1);
+      can_back_to_back(0, 2, 1);
+      can_back_to_back(0, 1, 0);
       can_back_to_back(0, 0, 0);
-      can_back_to_back(1, 1, 0);
-      can_back_to_back(1, 3, 1);
+      can_back_to_back(1, 0, 1);
       lin_frame(0, 'hEE, 'h55, 'h50, 9, FIELD_NONE, 0, 6);
       lin_frame(1, 'h9E, 'h55, 'h50, 9, FIELD_NONE, 0, 6);
       lin_frame(0, 'h9E, 'h55, 'h50, 9, LIN_CHECKSUM_ERR, lin_bit(4, 7), 7);
@@ -2294,14 +2386,16 @@ module lvt_model_test;
       i2c_restart_in_address();
       i2c_bit_rate();
       can_first_frame(0, 1);
-      can_first_frame(5, 1);
-      can_first_frame(6, 0);
-      can_restart_sync(8);
-      can_restart_sync(9);
-      can_count_after_error(10, 0);
-      can_count_after_error(11, 1);
-      can_dominant_last_eof(9, 1);
-      can_dominant_last_eof(8, 0);
+      can_first_frame(6, 1);
+      can_first_frame(7, 0);
+      can_restart_sync(16 * 256, 151);
+      can_restart_sync(16 * 256, 152);
+      can_restart_sync(8 * 256 + 64, 78);
+      can_restart_sync(8 * 256 + 64, 79);
+      can_count_after_error(3, 0);
+      can_count_after_error(4, 1);
+      can_dominant_last_eof(10, 1);
+      can_dominant_last_eof(9, 0);
       i2c_same_sample();
       i2c_before_start();
       i2c_stop_abort(0, 1);
