@@ -418,6 +418,29 @@ CAN fields
     condition, not an error, and is reported as the field bit. The frame has
     then ended without error.
 
+  CAN follows frames at up to 3% rate mismatch, back to back with each start
+  of frame in the third intermission bit, when the slot's sample point and
+  SJW lie in the envelope below. With stuffing a frame can run ten bits
+  between recessive-to-dominant edges, over which a bus 3% fast (bit period
+  0.97 T) or 3% slow (1.03 T) drifts 0.3 T against the slot. A line edge is
+  seen up to one sample after the bus edge, and a decision falls up to one
+  sample before ``B + SP``.
+
+  - ``SJW >= 0.3 T``, rounded up, so every edge takes up the whole drift. At
+    ``T = 8`` this is SJW 3, the most the commit allows.
+  - ``0.27 T + 1 <= SP <= 0.7 T - 1``, so the tenth bit after an edge is
+    decided inside that bit for either sign of the mismatch. At ``T = 8`` the
+    sample point runs from 3.16 to 4.6 samples, and at ``T = 64`` from 18.3
+    to 43.8.
+
+  The decision floor moves only the first decision after an edge, by at most
+  one sample, and that decision stays inside its bit in this envelope. The
+  idle threshold ``H`` does not depend on the sample point. Outside the
+  envelope a frame with a ten-bit gap between falling edges can be misread.
+  A 75% sample point with the bus 3% fast is such a case (at ``T = 8`` the
+  tenth bit is sampled in the bit after it). The commit does not refuse
+  these settings.
+
 Comparators
 -----------
 
