@@ -23,6 +23,11 @@ are:
 - UART bytes with known record timestamps in both builds, edges at word
   boundaries, inverted lines, resync and SJW clamps, the decision floor, the
   glitch filter, parity errors and breaks, and the floor after a false start.
+- UART glitches after a stop decision at word position 0, in both builds:
+  three glitch candidates sampled high and then the real start (false
+  starts take no lane), and a glitch candidate that reads the start bit and
+  starts the frame at the glitch edge, with the stop, start and data bit 0
+  decisions in one word of the large build.
 - The idle wait after a restart: a start edge exactly ``floor(F * T)`` high
   samples after the commit or the last rising edge starts a frame, and one
   sample earlier does not. A false start after the wait has ended does not
@@ -31,8 +36,10 @@ are:
 - CAN standard (0x123) and extended (0x1ABCDE12) frames with their CRC-15
   worked out by polynomial division in the test, a stuff bit right after the
   last identifier bit, a stuff error in a data byte, CRC, form and ACK
-  errors, and back-to-back frames that test the 9 and 11 recessive bits
-  before a start of frame.
+  errors, and the idle threshold ``H = ceil(9.5 T)``: a falling edge after
+  exactly ``H`` and ``H - 1`` high samples from a restart at ``T = 16`` and
+  ``T = 8.25``, and frames after a good frame, a NACKed frame, a stuff error
+  and a dominant seventh EOF bit that start just after and just before ``H``.
 - CAN after a restart: decisions start at the first sample of the restart
   word, so a frame after 11 idle decisions is the first frame and one after
   10 is not. A falling edge after 8 recessive decisions only resyncs, and
@@ -164,8 +171,10 @@ slot_sleep             a commit while armed sends a running slot idle in the mid
 status_poll            back-to-back STATUS reads through triggers, holdoffs and re-arms, some of
                        them while the output stage trails the model
 can_random             5,000 CAN 2.0A/B frames with stuff, CRC, form and ACK errors, overload
-                       flags, SOF in the second or third intermission bit, ±3% mismatch and
-                       jitter, the other slots on any protocol
+                       flags, SOF in the second (lost to the idle threshold) or third
+                       intermission bit, ±3% mismatch and jitter, about one configuration in
+                       fourteen at 8 samples per bit with SJW 3 and 0x07, 0x87 data bytes,
+                       the other slots on any protocol
 lin_random             5,000 LIN frames with breaks of 13 to 20 bits and short ones, bad sync,
                        wrong parity, classic and enhanced checksums right or wrong, stop bits low
 i2c_random             5,000 I2C transfers with 7-bit and 10-bit addresses, the 10-bit read
@@ -177,9 +186,22 @@ can_stuff_error        a stuff error mid-frame, and the next frame decoded
 can_boundary_two       CAN at 8 samples per bit, bit edges at the 15/0 word boundary
 can_boundary_three     CAN at 8 samples per bit with the NCO 3% slow and an SJW resync on each
                        recessive-to-dominant edge, three decisions in one word
-can_back_to_back       back-to-back frames at +3% and -3% with the SOF in the second and third
-                       intermission bits and the sample point in the middle of the bit, no
-                       frame missed
+can_back_to_back       back-to-back frames at +3% and -3% with the SOF in the third intermission
+                       bit and 0x07, 0x87 data bytes (ten bits between falling edges), at both
+                       edges of the CAN envelope of the specification (``SP`` of 0.27 T + 1
+                       and 0.7 T - 1, ``SJW`` of 0.3 T) at T = 8 and at 16 to 64 samples per
+                       bit, no frame missed
+can_sjw_gap            CAN at 8 samples per bit, SP 4, SJW 3, ±3%, every frame with data bytes
+                       0x07 then 0x87, every frame decoded
+can_overload           an error frame, overload flags in the first and second intermission
+                       bits and a frame in the third, at -3%, 0 and +3% with sample points of
+                       50% and 75%, at T = 8 and 16 to 64: the frame is decoded and no
+                       overload flag is taken as a start of frame
+uart_glitch_start      8N1 at 8 samples per bit, SP 2 and 4, SJW 2, glitch filter off:
+                       one-sample glitches after a stop decision at word positions 0 to 2
+                       (0 to 1 in the small build), sampled high (false starts) or merged
+                       into the start bit, so the stop word holds false starts and the start
+                       decision, or the stop, start and data bit 0 decisions
 can_id_format          identifier comparators of both formats against standard and extended
                        frames with the same identifier bits
 i2c_restart_address    a repeated START inside a matching 7-bit address gives no decision
@@ -187,6 +209,13 @@ i2c_address_format     7-bit and 10-bit address comparators against both kinds o
 can_and, lin_and,      data byte (SPI word) 0 == X AND 1 == Y on one slot
 spi_and, i2c_and
 =====================  ========================================================================
+
+A word with a false start and three real decisions cannot occur at 8 samples
+per bit with sample points of 2 or 4 and at most 3% mismatch. A glitch
+candidate that reads high is decided at least 6 samples after the stop
+decision, so the real start edge, its start decision and data bit 0 follow
+the stop decision by at least 16 samples. ``uart_glitch_start`` therefore
+puts false starts and the three-decision word into separate patterns.
 
 The protocol tests count the records that the frames sent must give and
 compare the count with both the model and the design. Their CAN and LIN
@@ -386,7 +415,10 @@ bitrec       every decision and marker to the sample against a per-sample refere
              last identifier bit and a stuff error mid-frame, back-to-back CAN frames
              at ±3% after an error, CAN at 8 samples per bit across word boundaries,
              LIN breaks of exactly and just under 13 bit periods, a UART restart in
-             mid-frame with its idle wait, restarts from the slot controller
+             mid-frame with its idle wait, restarts from the slot controller, UART
+             glitches after a stop decision that give false starts or merge into the
+             start bit, with three (two) decisions in the stop word and the start and
+             data bit 0 samples worked out by hand
 dec          field-event words of UART, SPI, CAN, LIN and I2C frames with errors,
              commits mid-frame, resets; I2C bit recovery against a per-sample
              reference (START and repeated START in one word, STOP after an

@@ -10,7 +10,7 @@
   localparam int unsigned CanErrorFlag = 6;
   localparam int unsigned CanErrorDelimiter = 8;
   localparam int unsigned CanIntermission = 3;
-  localparam int unsigned CanLeadBits = 13;  // 11 recessive decisions and a 3% slow receiver
+  localparam int unsigned CanLeadBits = 13;  // ceil(9.5 T) of recessive line with a margin
   localparam bit [14:0] CanCrcPoly = 15'h4599;
 
   class lvt_can_frame;
@@ -39,6 +39,7 @@
     int unsigned intermission;  // recessive bits after EOF before the next SOF may start
     int unsigned idle_bits;
     bit overload;  // seventh EOF bit dominant
+    bit gap_data;  // eight data bytes 0x07, 0x87, ... with ten bits between falling edges
 
     // Payload and bus bits, built after randomize
     bit [7:0] data[];
@@ -76,11 +77,16 @@
     function void fill_payload();
       int unsigned fill;
       fill = fill_seed;
+      if (gap_data) begin
+        remote = 0;
+        dlc = 8;
+      end
       data = new[data_bytes()];
       foreach (data[i]) begin
         fill = fill * 1103515245 + 12345;
         data[i] = fill[23:16];
         if (i < 2 && (fill % 100) < pattern_percent) data[i] = pattern[i];
+        if (gap_data) data[i] = (i == 0) ? 8'h07 : 8'h87;
       end
       build();
     endfunction
@@ -264,9 +270,9 @@
       horizon = horizon + idle_lead();
     endfunction
 
-    // A restarted slot counts 11 recessive decisions before it takes a start
-    // of frame, from the first word of the new epoch. The 64 samples cover
-    // the words between the commit and that word.
+    // A restarted slot needs ceil(9.5 T) recessive samples before it takes a
+    // start of frame, from the first word of the new epoch. The 64 samples
+    // cover the words between the commit and that word.
     virtual function longint unsigned idle_lead();
       return longint'($ceil(real'(CanLeadBits) * setup.period_real())) + 64;
     endfunction
@@ -277,6 +283,7 @@
       frame.error_percent = setup.error_percent;
       frame.pattern_percent = setup.pattern_percent;
       frame.pattern = setup.pattern;
+      frame.gap_data = setup.can_gap_data;
     endfunction
 
     virtual function bit idle_level(int unsigned line);
@@ -318,8 +325,7 @@
       end
       horizon = horizon + longint'($floor(real'(frame.bus_bits.size()) * period));
 
-      // The error tail holds exactly 11 recessive bits, which a slow
-      // receiver decides as 10, so the next frame would be lost.
+      // optional recessive bits after an error tail
       if (frame.faulty()) horizon = horizon + longint'($ceil(real'(error_idle) * period));
       if (frame.intermission == CanIntermission) begin
         horizon = horizon + longint'($floor(real'(frame.idle_bits) * period));

@@ -299,6 +299,7 @@ package lvt_tb_pkg;
     // Non-random results of the channel allocation
     int unsigned channel[NumLines];
     real bus_period_fixed;  // overrides the mismatch when set
+    bit can_gap_data;  // CAN frames of 0x07, 0x87 data bytes
 
     constraint c_proto {
       proto inside {PROTO_OFF, PROTO_UART, PROTO_LIN, PROTO_CAN, PROTO_SPI, PROTO_I2C};
@@ -358,6 +359,14 @@ package lvt_tb_pkg;
         period_frac = 0;
       end
 
+      // One CAN configuration in about fourteen runs 8 samples per bit with
+      // SJW 3 and data bytes that leave ten bits between falling edges.
+      can_gap_data = proto == PROTO_CAN && !long_period && band_roll < 35 && sjw_style >= 8;
+      if (can_gap_data) begin
+        period_int  = 8;
+        period_frac = 0;
+      end
+
       if (sample_style < 8) sample_int = period_int * (25 + sample_share / 2) / 100;
       else sample_int = 1 + longint'(period_int - 1) * sample_share / 100;
       if (sample_int < 1) sample_int = 1;
@@ -365,8 +374,10 @@ package lvt_tb_pkg;
 
       if (sjw_style < 7) sjw = 1 + sjw_roll % ((period_int + 8) / 8);
       else if (sjw_style < 9) sjw = 0;
-      else sjw = period_int - 6;
-      if (sjw + 6 > period_int) sjw = period_int - 6;
+      else sjw = period_int - 5;
+      if (sjw + 5 > period_int) sjw = period_int - 5;
+
+      if (can_gap_data) sjw = 3;
 
       if (period_int < 16) jitter = 0;
       half_max = half_min + half_span;

@@ -110,6 +110,141 @@
   endclass
 
   // PROTOCOL TESTS
+  // CAN ERROR FRAME AND OVERLOAD FLAGS
+  // Every other frame has a form error. Its error flag and delimiter are
+  // followed by an overload flag in the first intermission bit, then one in
+  // the second, and the next frame starts in the third intermission bit.
+  // Frames are drawn until no two falling edges from the start of frame to
+  // the ACK slot are more than 4 bits apart, because the 75% sample point
+  // at -3% lies outside the CAN envelope for longer gaps and would lose
+  // frames for a reason this test does not look at.
+  class lvt_can_overload_gen extends lvt_can_gen;
+    localparam int unsigned LongestGap = 4;
+    localparam bit [7:0] BusyBytes[8] = '{8'h55, 8'hAA, 8'h5A, 8'hA5, 8'h69, 8'h96, 8'h4A, 8'hB5};
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    // bus bits of a clean frame up to its ACK slot
+    function int unsigned longest_gap();
+      int unsigned last;
+      int unsigned gap;
+      last = 0;
+      gap = 0;
+      for (int unsigned i = 1; i + 11 < frame.bus_bits.size(); i++) begin
+        if (frame.bus_bits[i] || !frame.bus_bits[i-1]) continue;
+        if (i - last > gap) gap = i - last;
+        last = i;
+      end
+      if (frame.bus_bits.size() - 11 - last > gap) gap = frame.bus_bits.size() - 11 - last;
+      return gap;
+    endfunction
+
+    virtual function void next_frame();
+      int unsigned tries;
+      super.next_frame();
+      frame.extended = 0;
+      frame.remote = 0;
+      frame.overload = 0;
+      frame.idle_bits = 0;
+      frame.intermission = CanIntermission;
+      frame.fault = CAN_FRAME_OK;
+      tries = 0;
+      do begin
+        frame.base_id = 11'($urandom);
+        frame.dlc = 4'($urandom_range(0, 8));
+        frame.data = new[frame.data_bytes()];
+        foreach (frame.data[i]) frame.data[i] = BusyBytes[$urandom_range(0, 7)];
+        frame.build();
+        tries++;
+      end while (longest_gap() > LongestGap && tries < 100000);
+      if (tries >= 100000) $fatal(1, "no CAN frame with short gaps found");
+      if (frames_sent[0]) return;
+
+      // form error, then overload flags in place of the error tail intermission
+      frame.fault = CAN_FRAME_FORM;
+      frame.build();
+      repeat (CanIntermission) begin
+        void'(frame.bus_bits.pop_back());
+        void'(frame.stuff.pop_back());
+      end
+      frame.push_run(1'b0, CanErrorFlag);
+      frame.push_run(1'b1, CanErrorDelimiter + 1);
+      frame.push_run(1'b0, CanErrorFlag);
+      frame.push_run(1'b1, CanErrorDelimiter + 2);
+      frame.idle_bits = 0;
+    endfunction
+  endclass
+
+  // UART GLITCHES BEFORE A START BIT
+  // Frame pairs of 0x41 at exactly 8 samples per bit. The stop decision of
+  // the first frame is placed at a chosen position of its word, one-sample
+  // low glitches follow it, and then the second frame starts. Each pattern
+  // gives the glitch offsets and the start edge offset from the stop
+  // decision. The first patterns give false starts only (every glitch is
+  // sampled high), and the merged ones let the first glitch candidate read
+  // the start bit, so the stop, start and data bit 0 decisions share the
+  // stop word.
+  class lvt_uart_glitch_gen extends lvt_uart_gen;
+    int unsigned pattern;
+    int unsigned stop_positions;
+    int unsigned merged_pairs;
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    function void put_frame(longint unsigned start, bit [7:0] data);
+      bit bits[$];
+      bits.push_back(1'b0);
+      for (int j = 0; j < 8; j++) bits.push_back(data[j]);
+      bits.push_back(1'b1);
+      line_put(LineData, start, 1'b0);
+      for (int i = 1; i < bits.size(); i++) begin
+        if (bits[i] != bits[i-1]) line_put(LineData, start + 8 * i, bits[i]);
+      end
+    endfunction
+
+    virtual function void emit_frame();
+      int unsigned glitches[$];
+      int unsigned start_offset;
+      longint unsigned first;
+      longint unsigned stop;
+      longint unsigned second;
+      int unsigned position;
+
+      // patterns for SP 2 and SP 4, with SJW 2
+      case ({setup.sample_int == 4, 2'(pattern % 4)})
+        3'b000: begin glitches = '{1}; start_offset = 7; end
+        3'b001: begin glitches = '{1, 3, 5}; start_offset = 8; end
+        3'b010, 3'b011: begin glitches = '{1}; start_offset = 3; end
+        3'b100: begin glitches = '{1}; start_offset = 7; end
+        3'b101: begin glitches = '{1, 3, 5}; start_offset = 10; end
+        3'b110: begin glitches = '{1}; start_offset = 3; end
+        default: begin glitches = '{1, 3}; start_offset = 5; end
+      endcase
+      if (start_offset < 6) merged_pairs++;
+      pattern++;
+
+      position = (frames_sent / 4) % stop_positions;
+      first = horizon;
+      while ((first + 72 + setup.sample_int) % stim.spc != position) first++;
+      stop = first + 72 + setup.sample_int;
+      second = stop + start_offset;
+      put_frame(first, 8'h41);
+      foreach (glitches[i]) begin
+        line_put(LineData, stop + glitches[i], 1'b0);
+        line_put(LineData, stop + glitches[i] + 1, 1'b1);
+      end
+      put_frame(second, 8'h41);
+      horizon = second + 80 + 8 * pick(10, 30);
+      flush_line(LineData, horizon);
+      frames_sent++;
+      note_frame(PROTO_UART);
+    endfunction
+  endclass
+
   class lvt_proto_tests;
     lvt_tests base;
     lvt_env env;
@@ -163,6 +298,7 @@
       configuration.slots[0].error_percent  = 0;
       configuration.slots[0].drop_percent   = 0;
       configuration.slots[0].glitch_percent = 0;
+      configuration.slots[0].can_gap_data = 0;
       if (configuration.slots[0].period_int > 64) begin
         configuration.slots[0].period_int = pick(8, 64);
         configuration.slots[0].sample_int = configuration.slots[0].period_int / 2;
@@ -183,7 +319,7 @@
       setup.sample_int = half / 256;
       setup.sample_frac = half % 256;
       setup.sjw = (setup.period_int * 35 + 99) / 100;
-      if (setup.sjw + 6 > setup.period_int) setup.sjw = setup.period_int - 6;
+      if (setup.sjw + 5 > setup.period_int) setup.sjw = setup.period_int - 5;
     endfunction
 
     // Condition 0 is the AND or OR of the given comparators of slot 0, and
@@ -820,7 +956,8 @@
     endtask
 
     // Half the frames break a stuff bit. The stuff error and the EOF of a
-    // clean frame are both events, so every frame gives one record.
+    // clean frame are both events, so every frame gives one record. The next
+    // frame starts in the intermission right after the error delimiter.
     task can_stuff_error();
       lvt_config configuration;
       lvt_can_id_gen gen;
@@ -838,7 +975,7 @@
       gen.standard_id = 11'($urandom);
       gen.extended_id = 29'($urandom);
       gen.force_fault = 50;
-      gen.error_idle = 2;
+      gen.error_idle = 0;
       start_predicted = env.scoreboard.predicted;
       start_captured = env.acq.captured;
       void'(attach(configuration, gen, base.plusarg("FRAMES", 80)));
@@ -906,40 +1043,181 @@
       if (boundary_edges == 0) error("no bit edge at the word boundary");
     endfunction
 
-    // Back-to-back frames with the SOF in the second or third intermission
-    // bit and the bus 3% fast or slow. The sample point stays in the middle
-    // of the bit, since at 75% a receiver 3% slow samples the next bit
-    // after ten bits without a falling edge. With the SOF in the second
-    // intermission bit a slow receiver decides exactly nine recessive bits
-    // before it.
+    // Back-to-back frames at 3%, each starting in the third intermission
+    // bit after the last, with data bytes that leave ten bits between
+    // falling edges. The sample point sits at either edge of the CAN
+    // envelope of the specification (0.27 T + 1 to 0.7 T - 1 samples) and
+    // SJW at ceil(0.3 T), at T = 8 and at a longer period.
     task can_back_to_back();
       lvt_config configuration;
+      lvt_slot_setup setup;
       lvt_can_gen gen;
       int unsigned glitch_n[NumLines];
       longint unsigned start_predicted;
       longint unsigned start_captured;
-      for (int unsigned index = 0; index < 4; index++) begin
+      int unsigned sample_fixed;
+      for (int unsigned index = 0; index < 8; index++) begin
         configuration = quiet_config(PROTO_CAN);
-        configuration.slots[0].mismatch_ppm = index[0] ? MismatchMaxPpm : -MismatchMaxPpm;
-        configuration.slots[0].period_int = pick(16, 64);
-        configuration.slots[0].jitter = 0;
-        centre_timing(configuration.slots[0]);
+        setup = configuration.slots[0];
+        setup.mismatch_ppm = index[0] ? MismatchMaxPpm : -MismatchMaxPpm;
+        setup.period_int = index[2] ? pick(16, 64) : 8;
+        setup.period_frac = 0;
+        setup.jitter = 0;
+        if (index[1]) sample_fixed = setup.period_int * 17920 / 100 - 256;
+        else sample_fixed = (setup.period_int * 6912 + 99) / 100 + 256;
+        setup.sample_int = sample_fixed / 256;
+        setup.sample_frac = sample_fixed % 256;
+        setup.sjw = (setup.period_int * 3 + 9) / 10;
+        setup.can_gap_data = 1;
         configuration.finish();
         only_comparators(configuration, 4'b0001, 0);
         configuration.cmp[0][0] = equal(CAN_EOF, 32'h7F, 32'h7F);
         base.arm_config(configuration);
         glitch_lines(configuration, glitch_n);
-        gen = new(env.stim, configuration.slots[0], glitch_n);
-        gen.force_intermission = 1 + index[1];
+        gen = new(env.stim, setup, glitch_n);
+        gen.force_intermission = 2;
+        start_predicted = env.scoreboard.predicted;
+        start_captured = env.acq.captured;
+        void'(attach(configuration, gen, base.plusarg("FRAMES", 20)));
+        env.run_traffic();
+        expect_records($sformatf(
+                       "back to back, T %0d, SP %0d + %0d/256, SJW %0d, mismatch %0d ppm",
+                       setup.period_int,
+                       setup.sample_int,
+                       setup.sample_frac,
+                       setup.sjw,
+                       setup.mismatch_ppm
+                       ), start_predicted, start_captured, gen.frames_sent);
+      end
+    endtask
+
+    // CAN at T = 8, SP 4 and SJW 3, bus 3% fast and 3% slow, every frame
+    // with data bytes 0x07, 0x87, ... so a falling edge comes only every ten
+    // bits through the data field.
+    task can_sjw_gap();
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      lvt_can_gen gen;
+      int unsigned glitch_n[NumLines];
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      for (int unsigned index = 0; index < 2; index++) begin
+        configuration = quiet_config(PROTO_CAN);
+        setup = configuration.slots[0];
+        setup.mismatch_ppm = index[0] ? MismatchMaxPpm : -MismatchMaxPpm;
+        setup.period_int = 8;
+        setup.period_frac = 0;
+        setup.sample_int = 4;
+        setup.sample_frac = 0;
+        setup.sjw = 3;
+        setup.jitter = 0;
+        setup.can_gap_data = 1;
+        configuration.finish();
+        only_comparators(configuration, 4'b0011, 0);
+        configuration.cmp[0][0] = equal(CAN_EOF, 32'h7F, 32'h7F);
+        configuration.cmp[0][1] = equal(CAN_DATA, 32'h87, 32'hFF, 0, 7);
+        base.arm_config(configuration);
+        glitch_lines(configuration, glitch_n);
+        gen = new(env.stim, setup, glitch_n);
+        gen.plain_frames = 1;
         start_predicted = env.scoreboard.predicted;
         start_captured = env.acq.captured;
         void'(attach(configuration, gen, base.plusarg("FRAMES", 40)));
         env.run_traffic();
+        expect_records($sformatf("SJW 3 over ten-bit gaps, mismatch %0d ppm", setup.mismatch_ppm),
+                       start_predicted, start_captured, 2 * gen.frames_sent);
+      end
+    endtask
+
+    // Error frame, overload flags in the first and second intermission bits,
+    // and a frame starting in the third, at -3%, 0 and +3% with sample points
+    // of 50% and 75%, at T = 8 and at a longer period. Every start of frame
+    // and every clean EOF is an event: 3 records per faulty and clean pair.
+    // An overload flag taken as a start of frame would add one.
+    task can_overload();
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      lvt_can_overload_gen gen;
+      int unsigned glitch_n[NumLines];
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      int unsigned sample_fixed;
+      int rates[3] = '{-MismatchMaxPpm, 0, MismatchMaxPpm};
+      for (int unsigned index = 0; index < 12; index++) begin
+        configuration = quiet_config(PROTO_CAN);
+        setup = configuration.slots[0];
+        setup.mismatch_ppm = rates[index%3];
+        setup.period_int = (index >= 6) ? pick(16, 64) : 8;
+        setup.period_frac = 0;
+        setup.jitter = 0;
+        sample_fixed = setup.period_int * 256 * (((index / 3) % 2 == 0) ? 50 : 75) / 100;
+        setup.sample_int = sample_fixed / 256;
+        setup.sample_frac = sample_fixed % 256;
+        setup.sjw = (setup.period_int * 3 + 9) / 10;
+        if (setup.sjw + 5 > setup.period_int) setup.sjw = setup.period_int - 5;
+        configuration.finish();
+        only_comparators(configuration, 4'b0011, 0);
+        configuration.cmp[0][0] = equal(CAN_EOF, 32'h7F, 32'h7F);
+        configuration.cmp[0][1] = equal(CAN_SOF, 32'h0, 32'h1);
+        base.arm_config(configuration);
+        glitch_lines(configuration, glitch_n);
+        gen = new(env.stim, setup, glitch_n);
+        start_predicted = env.scoreboard.predicted;
+        start_captured = env.acq.captured;
+        void'(attach(configuration, gen, 2 * base.plusarg("FRAMES", 10)));
+        env.run_traffic();
         expect_records($sformatf(
-                       "SOF in intermission bit %0d, mismatch %0d ppm",
-                       gen.force_intermission + 1,
-                       configuration.slots[0].mismatch_ppm
-                       ), start_predicted, start_captured, gen.frames_sent);
+                       "overload flags after an error frame, T %0d, SP %0d + %0d/256, mismatch %0d ppm",
+                       setup.period_int,
+                       setup.sample_int,
+                       setup.sample_frac,
+                       setup.mismatch_ppm
+                       ), start_predicted, start_captured, 3 * (gen.frames_sent / 2));
+      end
+    endtask
+
+    // UART GLITCHES BEFORE A START BIT
+    // T = 8, SP 2 and 4, SJW 2, glitch filter off on the data line. The stop
+    // decision of each first frame is placed at positions 0 to 2 in the
+    // large build and 0 to 1 in the small one, so the merged patterns put
+    // three decisions (stop, start, data bit 0) into one word of the large
+    // build and two into one word of the small build.
+    task uart_glitch_start();
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      lvt_uart_glitch_gen gen;
+      int unsigned glitch_n[NumLines];
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      for (int unsigned index = 0; index < 2; index++) begin
+        configuration = quiet_config(PROTO_UART);
+        setup = configuration.slots[0];
+        setup.period_int = 8;
+        setup.period_frac = 0;
+        setup.sample_int = index ? 4 : 2;
+        setup.sample_frac = 0;
+        setup.sjw = 2;
+        setup.jitter = 0;
+        setup.data_bits = 8;
+        setup.parity = PARITY_NONE;
+        setup.stop2 = 0;
+        setup.data_invert = 0;
+        configuration.finish();
+        configuration.glitch[setup.channel[LineData]] = 0;
+        only_comparators(configuration, 4'b0001, 0);
+        configuration.cmp[0][0] = equal(UART_DATA, 32'h41, 32'hFF);
+        base.arm_config(configuration);
+        glitch_lines(configuration, glitch_n);
+        gen = new(env.stim, setup, glitch_n);
+        gen.stop_positions = (build.spc == 16) ? 3 : 2;
+        start_predicted = env.scoreboard.predicted;
+        start_captured = env.acq.captured;
+        void'(attach(configuration, gen, base.plusarg("FRAMES", 24)));
+        env.run_traffic();
+        $display("%0d frame pairs, %0d with the glitch merged into the start bit", gen.frames_sent,
+                 gen.merged_pairs);
+        expect_records($sformatf("UART after glitches, SP %0d", setup.sample_int), start_predicted,
+                       start_captured, 2 * gen.frames_sent);
       end
     endtask
 
@@ -1114,6 +1392,9 @@
         "can_boundary_two": can_boundary(0);
         "can_boundary_three": can_boundary(1);
         "can_back_to_back": can_back_to_back();
+        "can_sjw_gap": can_sjw_gap();
+        "can_overload": can_overload();
+        "uart_glitch_start": uart_glitch_start();
         "can_id_format": can_id_format();
         "i2c_restart_address": i2c_restart_address();
         "i2c_address_format": i2c_address_format();

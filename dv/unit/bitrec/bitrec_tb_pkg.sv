@@ -92,7 +92,7 @@ package bitrec_tb_pkg;
       if (point >= period) point = period - 1;
       point_int = 25'(point >> 8);
       point_frac = 8'(point);
-      sjw_max = (period - 6 * 256) >> 8;
+      sjw_max = (period - 5 * 256) >> 8;
       case ($urandom_range(
           3
       ))
@@ -300,7 +300,11 @@ package bitrec_tb_pkg;
     int bit_index;
 
     bit sof_next;
-    int recessive;  // CAN: run of recessive decisions
+    longint high_run;  // CAN: high samples since the last rising edge
+
+    // UART and LIN start candidates in edge order
+    longint candidate_edge[$];
+    longint candidate_at[$];
 
     // idle wait and low period of the data line
     bit idle_done;
@@ -325,7 +329,9 @@ package bitrec_tb_pkg;
       last_decision = Never;
       bit_index = 0;
       sof_next = 1'b0;
-      recessive = 0;
+      high_run = 0;
+      candidate_edge.delete();
+      candidate_at.delete();
       idle_done = 1'b0;
       idle_fresh = 1'b1;
       low_valid = 1'b0;
@@ -384,6 +390,10 @@ package bitrec_tb_pkg;
       return sample;
     endfunction
 
+    function longint idle_threshold();
+      return (cfg.period_fixed() * 19 + 511) >>> 9;
+    endfunction
+
     function void end_window_default();
       bit_start   = nominal_start;
       searching   = 1'b0;
@@ -397,25 +407,48 @@ package bitrec_tb_pkg;
       bit fall = changed && !level;
       bit resync_edge = can ? fall : changed;
       line_watch(n, level, changed);
+
+      // CAN hard sync after ceil(9.5 T) high samples, whatever the bit state
+      if (can && fall && high_run >= idle_threshold()) begin
+        bit_start = n << 8;
+        sof_next = 1'b1;
+        searching = 1'b0;
+        decision_at = raise(floor_div(bit_start + cfg.point_fixed()));
+        can_rehard++;
+        fall = 1'b0;
+        resync_edge = 1'b0;
+      end
+      if (can) high_run = !level ? 0 : (high_run < idle_threshold()) ? high_run + 1 : high_run;
+
+      // The first candidate whose start sample reads low starts the frame.
+      if (hunting) begin
+        while (candidate_at.size() != 0 && candidate_at[0] == n) begin
+          if (!level) begin
+            hunting = 1'b0;
+            bit_index = 0;
+            sof_next = 1'b1;
+            bit_start = candidate_edge[0] << 8;
+            decision_at = n;
+            hard_syncs++;
+            candidate_edge.delete();
+            candidate_at.delete();
+            break;
+          end
+          false_starts++;
+          void'(candidate_edge.pop_front());
+          void'(candidate_at.pop_front());
+        end
+      end
       if (hunting) begin
         if (fall && n > hunt_after && (cfg.proto != PROTO_UART || idle_done)) begin
-          hunting = 1'b0;
-          searching = 1'b0;
-          bit_index = 0;
-          sof_next = 1'b1;
-          bit_start = n << 8;
-          decision_at = raise(floor_div(bit_start + cfg.point_fixed()));
-          hard_syncs++;
+          candidate_edge.push_back(n);
+          candidate_at.push_back(raise(floor_div((n << 8) + cfg.point_fixed())));
         end
       end else if (searching) begin
         if (resync_edge && n <= nominal_decision) begin
           longint phase = (n << 8) - nominal_start;
           if (n % SpcWatch == 0 || n % SpcWatch == SpcWatch - 1) boundary_resyncs++;
-          if (can && recessive >= 9) begin
-            bit_start = n << 8;
-            sof_next  = 1'b1;
-            can_rehard++;
-          end else if (phase <= sjw && -phase <= sjw) begin
+          if (phase <= sjw && -phase <= sjw) begin
             bit_start = n << 8;
             resync_inside++;
           end else if (phase > 0) begin
@@ -433,29 +466,29 @@ package bitrec_tb_pkg;
       end
 
       if (!hunting && !searching && n == decision_at) begin
-        if (!can && bit_index == 0 && level) begin
+        decisions.push_back('{sample : n, value: level, sof: sof_next});
+        sof_next = 1'b0;
+        last_decision = n;
+        bit_index++;
+        if (!can && bit_index == cfg.frame_bits()) begin
+          if (!level) breaks++;
           hunting = 1'b1;
           hunt_after = n;
-          sof_next = 1'b0;
-          false_starts++;
         end else begin
-          decisions.push_back('{sample : n, value: level, sof: sof_next});
-          sof_next = 1'b0;
-          last_decision = n;
-          bit_index++;
-          recessive = level ? recessive + 1 : 0;
-          if (!can && bit_index == cfg.frame_bits()) begin
-            if (!level) breaks++;
-            hunting = 1'b1;
-            hunt_after = n;
-          end else begin
-            nominal_start = bit_start + cfg.period_fixed();
-            nominal_decision = floor_div(nominal_start + cfg.point_fixed());
-            searching = 1'b1;
-            if (nominal_decision <= n) end_window_default();
-          end
+          nominal_start = bit_start + cfg.period_fixed();
+          nominal_decision = floor_div(nominal_start + cfg.point_fixed());
+          searching = 1'b1;
+          if (nominal_decision <= n) end_window_default();
         end
       end
+    endfunction
+
+    // A word that the driver skips holds the data line at one level
+    function void quiet_word(longint count, bit level);
+      if (cfg == null || cfg.proto != PROTO_CAN) return;
+      if (!level) high_run = 0;
+      else if (high_run + count < idle_threshold()) high_run += count;
+      else high_run = idle_threshold();
     endfunction
 
     function void spi_sample(longint n, bit clock_level, bit clock_changed, bit data_level,

@@ -60,6 +60,7 @@ module tb_bitrec;
   int unsigned errors, words_checked, full_words, marker_overflows, decisions_checked;
   int unsigned markers_checked;
   string test_name;
+  ref_decision_t seen[$];  // every decision of the reference, for directed checks
   bit long_run;  // +long runs the full lengths
 
   function automatic void report_error(string text);
@@ -166,6 +167,7 @@ module tb_bitrec;
         level[line] = {SPC{generator.lines[line].level}};
         edges[line] = '0;
       end
+      if (active) model.quiet_word(SPC, generator.lines[LineData].level);
       now += SPC;
     end else if (valid) begin
       for (int pos = 0; pos < int'(SPC); pos++) begin
@@ -176,7 +178,10 @@ module tb_bitrec;
         end
         if (active) model.sample(now + pos, line_level, line_changed);
       end
-      while (model.decisions.size() != 0) entry.decisions.push_back(model.decisions.pop_front());
+      while (model.decisions.size() != 0) begin
+        seen.push_back(model.decisions[0]);
+        entry.decisions.push_back(model.decisions.pop_front());
+      end
       while (model.markers.size() != 0) entry.markers.push_back(model.markers.pop_front());
       now += SPC;
     end else begin
@@ -387,6 +392,80 @@ module tb_bitrec;
       generator.jitter = 0.5;
       generator.glitch_permille = 20;
       uart_traffic(20, 8.0 * (1.0 + rate_error()), 1, 50, 50);
+    end
+  endtask
+
+  // GLITCHES BEFORE A UART START BIT
+  // 8N1 0x41 frame pairs at exactly 8 samples per bit, SJW 2. The stop
+  // decision of the first frame lands at word position 0 to 2 (0 to 1 in the
+  // small build), one-sample low glitches follow it at the given offsets, and
+  // the second frame starts at the start offset. Its start and data bit 0
+  // decisions are worked out by hand from the rules: false starts where each
+  // glitch is sampled high, and a merged start where the first glitch
+  // candidate reads the start bit and B0 is the glitch edge.
+  typedef struct {
+    int unsigned point;
+    int unsigned glitches[$];
+    int unsigned start_offset;
+    int unsigned start_decision;
+    int unsigned data_decision;
+  } glitch_case_t;
+
+  function automatic bit seen_at(longint sample, bit value, bit sof);
+    foreach (seen[i]) begin
+      if (seen[i].sample == sample) return seen[i].value == value && seen[i].sof == sof;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic test_uart_glitch();
+    glitch_case_t cases[$];
+    bitrec_config next;
+    longint first;
+    longint stop;
+    longint second;
+    int unsigned positions = (SPC >= 16) ? 3 : 2;
+    cases.push_back('{2, '{1}, 7, 9, 17});
+    cases.push_back('{2, '{1, 3, 5}, 8, 10, 18});
+    cases.push_back('{2, '{1}, 3, 6, 13});
+    cases.push_back('{4, '{1}, 7, 11, 19});
+    cases.push_back('{4, '{1, 3, 5}, 10, 14, 22});
+    cases.push_back('{4, '{1}, 3, 6, 15});
+    cases.push_back('{4, '{1, 3}, 5, 6, 15});
+    foreach (cases[c]) begin
+      next = fixed_uart(8 * 256, cases[c].point * 256, 2, 8);
+      park_lines(next);
+      apply_config(next, 0);
+      bubble_permille = 0;
+      generator.glitch_permille = 0;
+      generator.jitter = 0.0;
+      seen.delete();
+      first = idle_until + 8;
+      for (int unsigned position = 0; position < positions; position++) begin
+        while ((first + 72 + cases[c].point) % SPC != position) first++;
+        stop = first + 72 + cases[c].point;
+        second = stop + cases[c].start_offset;
+        void'(generator.bit_stream(real'(first), 8.0, '{0, 1, 0, 0, 0, 0, 0, 1, 0, 1}));
+        foreach (cases[c].glitches[g]) begin
+          generator.lines[LineData].drive(stop + cases[c].glitches[g], 1'b0,
+                                          generator.planned[LineData]);
+          generator.lines[LineData].drive(stop + cases[c].glitches[g] + 1, 1'b1,
+                                          generator.planned[LineData]);
+        end
+        void'(generator.bit_stream(real'(second), 8.0, '{0, 1, 0, 0, 0, 0, 0, 1, 0, 1}));
+        run_until(second + 120);
+        if (!seen_at(stop, 1'b1, 1'b0) || !seen_at(stop + cases[c].start_decision, 1'b0, 1'b1)
+            || !seen_at(stop + cases[c].data_decision, 1'b1, 1'b0))
+          report_error($sformatf(
+                       "glitch case %0d position %0d: stop %0d, start %0d, data bit 0 %0d not all decided",
+                       c,
+                       position,
+                       stop,
+                       stop + cases[c].start_decision,
+                       stop + cases[c].data_decision
+                       ));
+        first = second + 200;
+      end
     end
   endtask
 
@@ -699,6 +778,7 @@ module tb_bitrec;
       "can_boundary": test_can_boundary();
       "lin": test_lin(long_run ? 24 : 8);
       "uart_restart": test_uart_restart(long_run ? 20 : 6);
+      "uart_glitch": test_uart_glitch();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
@@ -717,6 +797,7 @@ module tb_bitrec;
       "can_boundary": coverage_ok = model.boundary_resyncs > 0 && full_words > 0;
       "lin": coverage_ok = model.break_marks > 0 && model.break_misses > 0 && markers_checked > 0;
       "uart_restart": coverage_ok = model.idle_blocked > 0 && decisions_checked > 0;
+      "uart_glitch": coverage_ok = model.false_starts > 0 && full_words > 0;
       default: coverage_ok = decisions_checked > 0;
     endcase
 

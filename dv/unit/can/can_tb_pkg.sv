@@ -1,6 +1,11 @@
 package can_tb_pkg;
   import lvt_pkg::*;
 
+  // Bit recovery flags a start of frame after ceil(9.5 T) samples of
+  // recessive line, which at the exact bit rate of this test is ten
+  // recessive decisions.
+  localparam int IdleBits = 10;
+
   typedef enum int {
     FAULT_NONE,
     FAULT_STUFF,
@@ -65,7 +70,7 @@ package can_tb_pkg;
   class can_builder;
     bit bus[$];
     frame_t sent[$];
-    bit sent_expected[$];  // start of frame meets the recessive count
+    bit sent_expected[$];  // start of frame after the idle threshold
     bit last_clean;  // last frame taken by a receiver ended without error
     int stuff_after_id;
     int stuff_after_crc;
@@ -187,7 +192,7 @@ package can_tb_pkg;
       if (fault == FAULT_STUFF && stuff_index.size() == 0) fault = FAULT_CRC_DELIM;
 
       // start of frame
-      expected = trailing_recessive() >= (last_clean ? 9 : 11);
+      expected = trailing_recessive() >= IdleBits;
       gap_count[trailing_recessive()] = gap_count.exists(trailing_recessive()) ?
           gap_count[trailing_recessive()] + 1 : 1;
       frame.sof = bus.size();
@@ -264,8 +269,6 @@ package can_tb_pkg;
   // Destuffs the decisions and names every bit by its index in the unstuffed
   // frame, from the specification's field rules.
   class can_receiver;
-    int     recessive;  // consecutive recessive decisions, from 0 after an error or a restart
-    bit     clean;  // the last frame reached its seventh EOF bit
     bit     in_frame;
     bit     stuffing;
     bit     run_value;
@@ -285,8 +288,6 @@ package can_tb_pkg;
     endfunction
 
     function void restart();
-      recessive = 0;
-      clean = 0;
       in_frame = 0;
     endfunction
 
@@ -294,12 +295,6 @@ package can_tb_pkg;
       frame.ending = ending;
       received.push_back(frame);
       in_frame = 0;
-      if (ending == END_CLEAN) begin
-        clean = 1;
-      end else begin
-        clean = 0;
-        recessive = 0;
-      end
       if (abort) begin
         marked = 1;
         marker = '0;
@@ -309,7 +304,7 @@ package can_tb_pkg;
       end
     endfunction
 
-    function void step(bit value, output fe_lane_t lane, output bit marked,
+    function void step(bit value, bit sof, output fe_lane_t lane, output bit marked,
                        output fe_marker_t marker);
       int n;
       bit ide;
@@ -320,7 +315,7 @@ package can_tb_pkg;
 
       // hunting
       if (!in_frame) begin
-        if (!value && recessive >= (clean ? 9 : 11)) begin
+        if (!value && sof) begin
           in_frame   = 1;
           stuffing   = 1;
           run_value  = 0;
@@ -343,13 +338,9 @@ package can_tb_pkg;
           marker.valid = 1;
           marker.frame_start = 1;
           marker.field = FIELD_NONE;
-          recessive = 0;
-        end else begin
-          recessive = value ? recessive + 1 : 0;
         end
         return;
       end
-      recessive = value ? recessive + 1 : 0;
 
       // stuff bit
       if (stuffing && run_length == 5) begin

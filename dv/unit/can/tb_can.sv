@@ -94,6 +94,8 @@ module tb_can
     int unsigned standard, extended, remote, content_errors, start_errors;
     longint restart_at[$];
     bit reached;
+    int recessive_run;  // recessive decisions since the last dominant one or a restart
+    bit flag;
 
     if (!$value$plusargs("frames=%d", num_frames)) num_frames = 600;
     builder  = new;
@@ -122,6 +124,7 @@ module tb_can
     decision = '0;
     repeat (2) #5 clk = ~clk;
     rst_n = 1;
+    recessive_run = 0;
 
     // words of 0 to DECISION_LANES decisions, with a restart now and then
     next = 0;
@@ -156,6 +159,7 @@ module tb_can
         restart = 1;
         if (receiver.in_frame) restarts_in_frame++;
         receiver.restart();
+        recessive_run = 0;
         restart_gap = $urandom_range(500, 3000);
         restart_at.push_back(next);
       end else begin
@@ -167,9 +171,13 @@ module tb_can
         expect_t e;
         decision[i].valid = 1;
         decision[i].value = builder.bus[next+i];
-        decision[i].sof   = 1'($urandom());
+        // Dominant decisions carry the flag as bit recovery sets it, and
+        // recessive ones at random, since the decoder must ignore those.
+        flag = builder.bus[next+i] ? 1'($urandom()) : recessive_run >= IdleBits;
+        recessive_run = builder.bus[next+i] ? recessive_run + 1 : 0;
+        decision[i].sof   = flag;
         decision[i].pos   = PosW'(positions[i]);
-        receiver.step(builder.bus[next+i], e.lane, e.marked, e.marker);
+        receiver.step(builder.bus[next+i], flag, e.lane, e.marked, e.marker);
         e.lane.pos   = PosW'(positions[i]);
         e.marker.pos = PosW'(positions[i]);
         want.push_back(e);
@@ -225,7 +233,7 @@ module tb_can
         frame_t sent;
         bit taken, skip;
         sent = builder.sent[f];
-        // After a restart the receiver needs 11 recessive bits, so it may miss
+        // After a restart the receiver needs ten recessive bits, so it may miss
         // back-to-back frames until one is taken again. The frame cut by the
         // restart and those missed are not compared with the builder.
         skip = resync;
