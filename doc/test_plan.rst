@@ -201,7 +201,8 @@ uart_glitch_start      8N1 at 8 samples per bit, SP 2 and 4, SJW 2, glitch filte
                        one-sample glitches after a stop decision at word positions 0 to 2
                        (0 to 1 in the small build), sampled high (false starts) or merged
                        into the start bit, so the stop word holds false starts and the start
-                       decision, or the stop, start and data bit 0 decisions
+                       decision, or the stop, start and data bit 0 decisions, and a second
+                       glitch before the start sample of the first that starts the frame
 can_id_format          identifier comparators of both formats against standard and extended
                        frames with the same identifier bits
 i2c_restart_address    a repeated START inside a matching 7-bit address gives no decision

@@ -253,6 +253,13 @@ class lvt_model_bitrec;
         false_starts.push_back(sample);
         void'(candidate_edge.pop_front());
         void'(candidate_decision.pop_front());
+
+        // Bit recovery holds one candidate, so after a false start it only
+        // finds the edges of this word and the word before.
+        while (candidate_edge.size() > 0 && candidate_edge[0] < base - spc) begin
+          void'(candidate_edge.pop_front());
+          void'(candidate_decision.pop_front());
+        end
       end
 
       // The first candidate read low starts the frame at its own edge, and

@@ -185,7 +185,9 @@
   // decision. The first patterns give false starts only (every glitch is
   // sampled high), and the merged ones let the first glitch candidate read
   // the start bit, so the stop, start and data bit 0 decisions share the
-  // stop word.
+  // stop word. In the last pattern the first glitch is sampled high and the
+  // second, which comes before that start sample, reads the start bit, so
+  // the frame starts at the second glitch edge.
   class lvt_uart_glitch_gen extends lvt_uart_gen;
     int unsigned pattern;
     int unsigned stop_positions;
@@ -215,19 +217,21 @@
       int unsigned position;
 
       // patterns for SP 2 and SP 4, with SJW 2
-      case ({setup.sample_int == 4, 2'(pattern % 4)})
-        3'b000: begin glitches = '{1}; start_offset = 7; end
-        3'b001: begin glitches = '{1, 3, 5}; start_offset = 8; end
-        3'b010, 3'b011: begin glitches = '{1}; start_offset = 3; end
-        3'b100: begin glitches = '{1}; start_offset = 7; end
-        3'b101: begin glitches = '{1, 3, 5}; start_offset = 10; end
-        3'b110: begin glitches = '{1}; start_offset = 3; end
-        default: begin glitches = '{1, 3}; start_offset = 5; end
+      case ({setup.sample_int == 4, 3'(pattern % 5)})
+        4'b0000: begin glitches = '{1}; start_offset = 7; end
+        4'b0001: begin glitches = '{1, 3, 5}; start_offset = 8; end
+        4'b0010, 4'b0011: begin glitches = '{1}; start_offset = 3; end
+        4'b0100: begin glitches = '{1, 5}; start_offset = 7; end
+        4'b1000: begin glitches = '{1}; start_offset = 7; end
+        4'b1001: begin glitches = '{1, 3, 5}; start_offset = 10; end
+        4'b1010: begin glitches = '{1}; start_offset = 3; end
+        4'b1011: begin glitches = '{1, 3}; start_offset = 5; end
+        default: begin glitches = '{1, 3}; start_offset = 7; end
       endcase
       if (start_offset < 6) merged_pairs++;
       pattern++;
 
-      position = (frames_sent / 4) % stop_positions;
+      position = (frames_sent / 5) % stop_positions;
       first = horizon;
       while ((first + 72 + setup.sample_int) % stim.spc != position) first++;
       stop = first + 72 + setup.sample_int;
@@ -1212,7 +1216,7 @@
         gen.stop_positions = (build.spc == 16) ? 3 : 2;
         start_predicted = env.scoreboard.predicted;
         start_captured = env.acq.captured;
-        void'(attach(configuration, gen, base.plusarg("FRAMES", 24)));
+        void'(attach(configuration, gen, base.plusarg("FRAMES", 30)));
         env.run_traffic();
         $display("%0d frame pairs, %0d with the glitch merged into the start bit", gen.frames_sent,
                  gen.merged_pairs);

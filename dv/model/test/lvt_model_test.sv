@@ -1091,7 +1091,11 @@ module lvt_model_test;
     // edge comes before 182, so the first glitch candidate reads low and
     // starts the frame with B0 = 177. The rising edge of data bit 0 then
     // resyncs by at most SJW 2, and the stop word holds three decisions
-    // (176, 182 and 191) in the large build, two in the small one.
+    // (176, 182 and 191) in the large build, two in the small one. A second
+    // glitch before the start decision of the first is a candidate of its
+    // own: with glitches at 177 and 181 (SP 2) or 177 and 179 (SP 4) and the
+    // start edge at 183, the first is sampled high at 182 and the second
+    // reads the start bit at 183, so B0 is the second glitch edge.
     task automatic uart_glitch_start(lvt_build_t build, int unsigned sample_point,
                                      int unsigned sjw, int unsigned lows[$],
                                      int unsigned start_edge, longint unsigned expected[$],
@@ -1138,6 +1142,40 @@ module lvt_model_test;
       end
       check($sformatf("%s: %0d false starts (got %0d)", name, false_count, false_starts),
             false_starts == false_count);
+    endtask
+
+    // Small build, T = 20, SP = 12, so a start decision falls more than a
+    // word after its edge. The glitch at 300 is a false start at 312. After
+    // it only edges from 304 on are candidates, so the glitch at 302 is
+    // skipped and the edge at 313 starts the frame, decided at 325. Taking
+    // 302 instead would read the start bit low at 314.
+    task automatic uart_skipped_candidate();
+      string name = "uart candidate skipped after a false start";
+      lvt_model model = new(small_build);
+      lvt_model_decision_t all[$];
+      bit [7:0] data = 'h41;
+      regs.delete();
+      regs[RegSlotProto] = PROTO_UART;
+      regs[RegSlotPeriod] = 20;
+      regs[RegSlotSample] = 12;
+      regs[RegSlotSjw] = 0;
+      commit_ok(name, model);
+      clear_wave('1);
+      set_level(0, 300, 1, 0);
+      set_level(0, 302, 1, 0);
+      set_level(0, 313, 20, 0);
+      for (int j = 0; j < 8; j++) set_level(0, 333 + 20 * j, 20, data[j]);
+      for (int unsigned w = 0; w < 70; w++) begin
+        push_words(model, w, 1, 8);
+        foreach (model.slots[0].decisions[i]) all.push_back(model.slots[0].decisions[i]);
+      end
+      check($sformatf("%s: 10 decisions (got %0d)", name, all.size()), all.size() == 10);
+      if (all.size() > 0)
+        check($sformatf("%s: start at 325 (got %0d)", name, all[0].sample),
+              all[0].sample == 325 && all[0].sof && !all[0].value);
+      if (all.size() > 1)
+        check($sformatf("%s: data bit 0 at 345 (got %0d)", name, all[1].sample),
+              all[1].sample == 345 && all[1].value);
     endtask
 
     // UART IDLE WAIT AFTER A RESTART
@@ -2351,6 +2389,11 @@ module lvt_model_test;
                         '{182, 191, 199, 207, 215, 223, 231, 239, 247, 255}, 0);
       uart_glitch_start(large_build, 4, 2, '{177, 179}, 181,
                         '{182, 191, 201, 209, 217, 225, 233, 241, 249, 257}, 0);
+      uart_glitch_start(large_build, 2, 2, '{177, 181}, 183,
+                        '{183, 193, 201, 209, 217, 225, 233, 241, 249, 257}, 1);
+      uart_glitch_start(small_build, 4, 2, '{177, 179}, 183,
+                        '{183, 193, 203, 211, 219, 227, 235, 243, 251, 259}, 1);
+      uart_skipped_candidate();
       uart_idle_wait(0, 160, 1);
       uart_idle_wait(0, 159, 0);
       uart_idle_wait(40, 200, 1);

@@ -305,6 +305,7 @@ package bitrec_tb_pkg;
     // UART and LIN start candidates in edge order
     longint candidate_edge[$];
     longint candidate_at[$];
+    longint spc;  // samples per word, with word 0 from sample 0
 
     // idle wait and low period of the data line
     bit idle_done;
@@ -317,8 +318,10 @@ package bitrec_tb_pkg;
     int unsigned resync_inside, clamp_late, clamp_early, floor_raised, false_starts, rate_errors;
     int unsigned cs_asserts, cs_releases, hard_syncs, breaks;
     int unsigned idle_blocked, break_marks, break_misses, can_rehard, boundary_resyncs;
+    int unsigned skipped_candidates;
 
     function new();
+      spc = SpcWatch;
       restart();
     endfunction
 
@@ -437,6 +440,13 @@ package bitrec_tb_pkg;
           false_starts++;
           void'(candidate_edge.pop_front());
           void'(candidate_at.pop_front());
+
+          // after a false start only edges of this word and the word before count
+          while (candidate_edge.size() != 0 && candidate_edge[0] < n - n % spc - spc) begin
+            void'(candidate_edge.pop_front());
+            void'(candidate_at.pop_front());
+            skipped_candidates++;
+          end
         end
       end
       if (hunting) begin

@@ -17,6 +17,9 @@ tests=${TESTS:-$short}
 builds=${BUILDS:-"large:16:3 small:8:2"}
 jobs=${JOBS:-2}
 
+# Bit recovery files in the order of the large build's list
+sources=$(grep -E '^rtl/lvt_(pkg|bitrec[a-z0-9_]*)\.sv$' rtl/large.f | tr '\n' ' ')
+
 # The two builds compile side by side with one job each, because most of the
 # compile time sits in one generated file.
 build_one() {
@@ -27,8 +30,7 @@ build_one() {
     --x-assign unique --x-initial unique \
     -GSPC="$spc" -GDECISION_LANES="$lanes" \
     -Irtl --top-module tb_bitrec --Mdir "$dir/obj" -o tb_bitrec \
-    rtl/lvt_pkg.sv rtl/lvt_bitrec_line.sv rtl/lvt_bitrec_nco.sv rtl/lvt_bitrec_spi.sv rtl/lvt_bitrec_i2c.sv \
-    rtl/lvt_bitrec.sv \
+    $sources \
     dv/unit/bitrec/bitrec_tb_pkg.sv dv/unit/bitrec/tb_bitrec.sv >"$dir/build.log" 2>&1
 }
 

@@ -402,7 +402,9 @@ module tb_bitrec;
   // the second frame starts at the start offset. Its start and data bit 0
   // decisions are worked out by hand from the rules: false starts where each
   // glitch is sampled high, and a merged start where the first glitch
-  // candidate reads the start bit and B0 is the glitch edge.
+  // candidate reads the start bit and B0 is the glitch edge. In the last two
+  // the first glitch is sampled high and the second, which comes before
+  // that start sample, reads the start bit.
   typedef struct {
     int unsigned point;
     int unsigned glitches[$];
@@ -432,6 +434,8 @@ module tb_bitrec;
     cases.push_back('{4, '{1, 3, 5}, 10, 14, 22});
     cases.push_back('{4, '{1}, 3, 6, 15});
     cases.push_back('{4, '{1, 3}, 5, 6, 15});
+    cases.push_back('{2, '{1, 5}, 7, 7, 17});
+    cases.push_back('{4, '{1, 3}, 7, 7, 17});
     foreach (cases[c]) begin
       next = fixed_uart(8 * 256, cases[c].point * 256, 2, 8);
       park_lines(next);
@@ -746,6 +750,7 @@ module tb_bitrec;
     void'($urandom(seed));
     generator = new();
     model = new();
+    model.spc = SPC;
     config_now = fixed_uart(16 * 256, 8 * 256, 1, 8);
     model.cfg = config_now;
     model.restart_from(0);
