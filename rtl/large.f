@@ -1,6 +1,7 @@
 rtl/lvt_pkg.sv
 rtl/lvt_regs_pkg.sv
 rtl/lvt_bist_pkg.sv
+rtl/lvt_bitrec_pkg.sv
 +incdir+rtl
 rtl/lvt_rst_sync.sv
 rtl/lvt_glitch.sv
@@ -8,7 +9,10 @@ rtl/lvt_front_scan.sv
 rtl/lvt_qualifier.sv
 rtl/lvt_front.sv
 rtl/lvt_bitrec_line.sv
+rtl/lvt_bitrec_time.sv
+rtl/lvt_bitrec_cand.sv
 rtl/lvt_bitrec_nco.sv
+rtl/lvt_bitrec_wide.sv
 rtl/lvt_bitrec_spi.sv
 rtl/lvt_bitrec_i2c.sv
 rtl/lvt_bitrec.sv

@@ -6,6 +6,7 @@
 /* verilator lint_off SYNCASYNCNET */
 module lvt_bitrec
   import lvt_pkg::*;
+  import lvt_bitrec_pkg::*;
 #(
     parameter int unsigned SPC = 16,
     parameter int unsigned DECISION_LANES = 3
@@ -59,7 +60,7 @@ module lvt_bitrec
   // STAGE 5: WORD, RESTART AND EDGE CANDIDATES
   word_tag_t tag_q;
   logic enable_q, restart_q, restart;
-  logic [SPC-1:0] data_level_q, data_edge_q, hunt_edge_q, sync_edge_q;
+  logic [SPC-1:0] data_level_q, data_edge_q;
   logic [SPC-1:0] clock_level_q, clock_edge_q;
   logic clock_last, data_last;
   logic [SPC-1:0] take_q, assert_q, release_q;
@@ -109,15 +110,59 @@ module lvt_bitrec
     end
   end
 
+  // ASYNCHRONOUS TIMING
+  // The candidate stage tabulates the steps of the word from its samples, and
+  // the loop of the next clock chains them.
+  timing_t timing;
+  span_t span;
+  far_t far;
+  origin_t origin;
+  logic [IdleW-1:0] idle_need;
+  search_entry_t [2*SPC:0] search_table;
+  hunt_entry_t [2*SPC:0] hunt_word_table;
+  hunt_entry_t [2*SPC-1:0] hunt_table;
+
+  lvt_bitrec_time #(
+      .SPC(SPC)
+  ) u_time (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .period_i(cfg_i.period),
+      .sample_point_i(cfg_i.sample_point),
+      .sjw_i(cfg_i.sjw),
+      .frame_bits_i(frame_bits_q),
+      .timing_o(timing),
+      .span_o(span),
+      .idle_need_o(idle_need)
+  );
+
   // CAN resynchronizes on falling edges only
+  lvt_bitrec_cand #(
+      .SPC(SPC)
+  ) u_cand (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(enable_i && async_mode_q),
+      .valid_i(tag_i.valid),
+      .restart_i(restart),
+      .can_i(can_mode_q),
+      .level_i(level_i[LineData]),
+      .edge_i(edge_i[LineData]),
+      .sync_edge_i(can_mode_q ? data_fall : edge_i[LineData]),
+      .hunt_edge_i(data_fall & hunt_ok),
+      .point_i(timing.point),
+      .idle_need_i(idle_need),
+      .search_o(search_table),
+      .hunt_word_o(hunt_word_table),
+      .hunt_o(hunt_table)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_level_q <= '0;
       data_edge_q <= '0;
       clock_level_q <= '0;
       clock_edge_q <= '0;
-      hunt_edge_q <= '0;
-      sync_edge_q <= '0;
       take_q <= '0;
       assert_q <= '0;
       release_q <= '0;
@@ -127,8 +172,6 @@ module lvt_bitrec
       data_edge_q <= edge_i[LineData];
       clock_level_q <= level_i[LineClock];
       clock_edge_q <= edge_i[LineClock];
-      hunt_edge_q <= data_fall & hunt_ok;
-      sync_edge_q <= can_mode_q ? data_fall : edge_i[LineData];
       take_q <= clock_active & select_active;
       assert_q <= edge_i[LineSelect] & select_active;
       release_q <= edge_i[LineSelect] & ~select_active;
@@ -159,13 +202,23 @@ module lvt_bitrec
       .restart_i(restart_q),
       .can_i(can_mode_q),
       .level_i(data_level_q),
-      .hunt_edge_i(hunt_edge_q),
-      .sync_edge_i(sync_edge_q),
-      .period_i(cfg_i.period),
-      .sample_point_i(cfg_i.sample_point),
-      .sjw_i(cfg_i.sjw),
-      .frame_bits_i(frame_bits_q),
+      .search_i(search_table),
+      .hunt_word_i(hunt_word_table),
+      .hunt_i(hunt_table),
+      .timing_i(timing),
+      .far_i(far),
+      .origin_o(origin),
       .decision_o(nco_decision)
+  );
+
+  lvt_bitrec_wide u_wide (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(enable_q && async_mode_q),
+      .valid_i(tag_q.valid),
+      .origin_i(origin),
+      .span_i(span),
+      .far_o(far)
   );
 
   lvt_bitrec_spi #(

@@ -11,10 +11,7 @@ module lvt_dec_can
     /* verilator lint_on SYNCASYNCNET */
     input  logic                            enable_i,
     input  logic                            restart_i,
-    // The start-of-frame flag is not used, because a start of frame follows from the idle count.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  decision_t  [DECISION_LANES-1:0] decision_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output fe_lane_t   [DECISION_LANES-1:0] lane_o,
     output fe_marker_t [    NumMarkers-1:0] marker_o
 );
@@ -25,9 +22,6 @@ module lvt_dec_can
   localparam logic [CrcW-1:0] CrcPoly = 15'h4599;
   localparam int unsigned CountW = 5;
   localparam int unsigned RunW = 3;
-  localparam int unsigned IdleW = 4;
-  localparam logic [IdleW-1:0] IdleFull = 4'd11;  // recessive decisions before a start of frame
-  localparam logic [IdleW-1:0] IdleShort = 4'd9;  // the same after a frame without error
   localparam logic [RunW-1:0] StuffRun = 3'd5;
 
   typedef enum logic [3:0] {
@@ -59,8 +53,6 @@ module lvt_dec_can
     logic [CrcW-1:0]   crc;
     logic              run_value;   // destuffing run
     logic [RunW-1:0]   run_length;
-    logic [IdleW-1:0]  recessive;   // consecutive recessive decisions, saturating
-    logic              clean_end;   // the last frame reached its seventh EOF bit
   } can_state_t;
 
   localparam can_state_t StateIdle = '{field: CanIdle, default: '0};
@@ -145,7 +137,9 @@ module lvt_dec_can
         if (!stuffed) begin
           unique case (state.field)
             CanIdle: begin
-              if (!value && state.recessive >= (state.clean_end ? IdleShort : IdleFull)) begin
+              // Bit recovery flags the first decision after a hard sync, which
+              // needs the idle threshold of recessive time.
+              if (!value && decision_i[i].sof) begin
                 frame_start[i] = 1'b1;
                 lane_o[i] = field_bit(CAN_SOF, value, '0, '0, decision_i[i].pos);
                 state.field = CanId;
@@ -272,7 +266,6 @@ module lvt_dec_can
               end
               if (state.count == 5'd6) begin
                 state.field = CanIdle;
-                state.clean_end = 1'b1;
               end
               state.count = state.count + 1'b1;
             end
@@ -280,13 +273,8 @@ module lvt_dec_can
           endcase
         end
 
-        state.recessive = !value ? '0
-                        : state.recessive >= IdleFull ? IdleFull
-                        : state.recessive + 1'b1;
         if (error) begin
           state.field = CanIdle;
-          state.recessive = '0;
-          state.clean_end = 1'b0;
         end
       end
     end
@@ -327,6 +315,5 @@ module lvt_dec_can
   `LVT_ASSERT(OneFrameStart_A, $countones(frame_start) <= 1)
   `LVT_ASSERT(MarkerBudget_A, $countones(frame_start | frame_abort) <= NumMarkers)
   `LVT_ASSERT(RunInRange_A, state_q.run_length <= StuffRun)
-  `LVT_ASSERT(IdleCountInRange_A, state_q.recessive <= IdleFull)
 
 endmodule

@@ -31,6 +31,7 @@ module lvt_regs_check
   // Every register that a rule can refuse owns one entry, and entries are in address
   // order, so the lowest failing address is the first failing entry. A rule over several
   // registers is charged to the lowest-addressed register holding one of its fields.
+  localparam int unsigned SjwMargin = 5;  // smallest period minus SJW
   localparam int unsigned SlotChecks = 6;
   localparam int unsigned SlotChkProto = 0;
   localparam int unsigned SlotChkLines = 1;
@@ -127,7 +128,7 @@ module lvt_regs_check
       fail[SlotOffset+SlotChecks*s+SlotChkPeriod] =
           slot_cfg_i[s].period < PeriodMin || slot_cfg_i[s].period > PeriodMax ||
           slot_cfg_i[s].sample_point >= slot_cfg_i[s].period ||
-          {PeriodIntW'(slot_cfg_i[s].sjw) + PeriodIntW'(DecisionFloor), FracW'(0)} >
+          {PeriodIntW'(slot_cfg_i[s].sjw) + PeriodIntW'(SjwMargin), FracW'(0)} >
           slot_cfg_i[s].period;
       fail[SlotOffset+SlotChecks*s+SlotChkSample] = slot_cfg_i[s].sample_point < SampleMin;
       fail[SlotOffset+SlotChecks*s+SlotChkUart] =
