@@ -86,6 +86,7 @@ module lvt_dec_can
   logic [DECISION_LANES-1:0] frame_start;
   logic [DECISION_LANES-1:0] frame_abort;
   logic [DECISION_LANES-1:0] open_before;
+  logic [DECISION_LANES-1:0] consumed;  // lanes stepped through this clock
 
   always_comb begin
     can_state_t       state;
@@ -100,6 +101,7 @@ module lvt_dec_can
     frame_abort = '0;
     open_before = '0;
     bytes = '0;
+    consumed = '0;
 
     for (int i = 0; i < DECISION_LANES; i++) begin
       value = decision_i[i].value;
@@ -109,6 +111,7 @@ module lvt_dec_can
 
       if (enable_i && decision_i[i].valid) begin
         lane_o[i].pos = decision_i[i].pos;
+        consumed[i] = 1'b1;
 
         // Destuffing, from the start of frame to a stuff bit that follows the CRC
         if (state.field inside {[CanId : CanCrc]}
@@ -313,6 +316,9 @@ module lvt_dec_can
   end
 
   `LVT_ASSERT(OneFrameStart_A, $countones(frame_start) <= 1)
+  for (genvar i = 0; i < DECISION_LANES; i++) begin : g_consumed
+    `LVT_ASSERT(LaneConsumed_A, enable_i && decision_i[i].valid |-> consumed[i])
+  end
   `LVT_ASSERT(MarkerBudget_A, $countones(frame_start | frame_abort) <= NumMarkers)
   `LVT_ASSERT(RunInRange_A, state_q.run_length <= StuffRun)
 

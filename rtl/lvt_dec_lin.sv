@@ -70,6 +70,7 @@ module lvt_dec_lin
 
   // STEPS IN POSITION ORDER
   fe_marker_t [NumMarkers-1:0] event_marker;
+  logic [DECISION_LANES-1:0] consumed;  // lanes stepped through this clock
 
   always_comb begin
     lin_state_t                      state;
@@ -89,6 +90,7 @@ module lvt_dec_lin
     byte_field = FIELD_NONE;
     complete = '0;
     complete_field = FIELD_NONE;
+    consumed = '0;
 
     for (int k = 0; k <= DECISION_LANES; k++) begin
       // Break end opens a frame
@@ -108,6 +110,7 @@ module lvt_dec_lin
         value = decision_i[k].value;
         if (enable_i && decision_i[k].valid) begin
           lane_o[k].pos = decision_i[k].pos;
+          consumed[k] = 1'b1;
 
           if (state.open && decision_i[k].sof) begin
             state.in_byte = 1'b1;
@@ -240,6 +243,9 @@ module lvt_dec_lin
   end
 
   `LVT_ASSERT(OneFrameStart_A, !(start_at[0] && start_at[1]))
+  for (genvar i = 0; i < DECISION_LANES; i++) begin : g_consumed
+    `LVT_ASSERT(LaneConsumed_A, enable_i && decision_i[i].valid |-> consumed[i])
+  end
   `LVT_ASSERT(ByteInFrame_A, state_q.open |-> state_q.byte_number <= 4'd10)
 
 endmodule

@@ -48,6 +48,7 @@ module lvt_dec_uart
 
   // DECISION STEPS
   logic [DECISION_LANES-1:0] frame_start;
+  logic [DECISION_LANES-1:0] consumed;  // lanes stepped through this clock
 
   always_comb begin
     uart_state_t state;
@@ -57,10 +58,12 @@ module lvt_dec_uart
     lane_o = '0;
     frame_start = '0;
     expected = 1'b0;
+    consumed = '0;
 
     for (int i = 0; i < DECISION_LANES; i++) begin
       if (enable_i && decision_i[i].valid) begin
         lane_o[i].pos = decision_i[i].pos;
+        consumed[i] = 1'b1;
 
         if (decision_i[i].sof) begin
           frame_start[i] = 1'b1;
@@ -144,6 +147,9 @@ module lvt_dec_uart
   end
 
   `LVT_ASSERT(OneFrameStart_A, $countones(frame_start) <= 1)
+  for (genvar i = 0; i < DECISION_LANES; i++) begin : g_consumed
+    `LVT_ASSERT(LaneConsumed_A, enable_i && decision_i[i].valid |-> consumed[i])
+  end
   `LVT_ASSERT(IndexInFrame_A, state_q.open |-> state_q.index <= IndexW'(11))
 
 endmodule
