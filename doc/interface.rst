@@ -186,7 +186,11 @@ UART
   start. It emits nothing, takes no lane, and the next falling edge after
   ``e`` is the next candidate, even when it comes before ``d0``. The first
   candidate whose level at ``d0`` is low starts the frame, however many false
-  starts come before it in the word. The frame has
+  starts come before it in the word. Bit recovery holds one candidate at a
+  time, so after a false start the next candidates are the falling edges after
+  ``e`` in the word that holds ``d0`` and in the word before it. An edge
+  before those two words is skipped, which can only happen when ``SP`` is more
+  than ``SPC`` samples. The frame has
   ``1 + data + parity + stop`` decisions, and the start decision carries the
   frame-start flag. Resync edges are edges of either
   polarity. After the last stop bit, hunting resumes with the first falling
