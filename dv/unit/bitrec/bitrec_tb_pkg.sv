@@ -522,6 +522,8 @@ package bitrec_tb_pkg;
 
     // Earliest sample at which a quiet line can still change the state
     function longint next_action();
+      if (cfg.proto inside {PROTO_UART, PROTO_LIN} && hunting && candidate_at.size() != 0)
+        return candidate_at[0];
       if (!(cfg.proto inside {PROTO_UART, PROTO_LIN, PROTO_CAN}) || hunting) return -Never;
       if (searching) return nominal_decision;
       return decision_at;
