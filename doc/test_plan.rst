@@ -223,7 +223,7 @@ compare the count with both the model and the design. Their CAN and LIN
 slots sample in the middle of the bit with an SJW of about a third of it, so
 every frame is decoded at up to 3% mismatch. The first frame after a commit
 waits for 13 bit times on CAN and 64 samples on LIN, a CAN frame after an
-error tail waits 2 more bit times, and the count is taken once the last
+error frame starts in the third intermission bit, and the count is taken once the last
 frame has passed. The random runs also
 decode up to 300 frames of the focus slot at periods under 200 samples from
 the sampled lines, with a decoder of their own, and compare them with the

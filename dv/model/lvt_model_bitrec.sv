@@ -46,9 +46,15 @@ class lvt_model_bitrec;
   bit captured;
   bit capture_valid;
 
+  // +MODEL_TRACE_FROM and +MODEL_TRACE_TO print the words in that sample range
+  longint trace_from;
+  longint trace_to;
+
   function new(int unsigned slot, lvt_build_t build);
     this.slot = slot;
     spc = build.spc;
+    if (!$value$plusargs("MODEL_TRACE_FROM=%d", trace_from)) trace_from = -1;
+    if (!$value$plusargs("MODEL_TRACE_TO=%d", trace_to)) trace_to = -1;
     restart();
   endfunction
 
@@ -140,6 +146,23 @@ class lvt_model_bitrec;
     foreach (word_markers[i]) begin
       if (i < NumMarkers) markers.push_back(word_markers[i]);
     end
+    if (base >= trace_from && base <= trace_to) trace_word(base, level, decisions);
+  endfunction
+
+  function void trace_word(longint base, const ref bit level[NumLines][MaxSpc],
+                           const ref lvt_model_decision_t decisions[$]);
+    string text;
+    text = "";
+    for (int p = 0; p < spc; p++) text = {text, level[LineData][p] ? "1" : "0"};
+    foreach (decisions[i]) begin
+      text = {text, $sformatf(" d%0d:%0d%s", decisions[i].sample - base, decisions[i].value,
+                              decisions[i].sof ? "s" : "")};
+    end
+    foreach (false_starts[i]) text = {text, $sformatf(" false%0d", false_starts[i] - base)};
+    $display(
+        "model slot %0d word at sample %0d: proto %0d T %0d/256 SP %0d/256, data %s, next start %0d/256, next decision %0d",
+        slot, base, cfg.proto[slot], cfg.period_fixed[slot], cfg.sample_point_fixed[slot], text,
+        next_start, next_decision);
   endfunction
 
   // ASYNC BIT TIMING

@@ -263,6 +263,10 @@
     bit step_phase;  // each SOF after a full intermission lands one position further in its word
     int unsigned phase_steps;
     int unsigned error_idle;  // recessive bits added after an error tail
+    // A start of frame in the second intermission bit follows only nine
+    // recessive bits, which the idle threshold never takes, so only runs
+    // that compare with the model alone send it.
+    int unsigned shortest_intermission = 2;
 
     function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
       super.new(stim, setup, glitch_n);
@@ -301,6 +305,10 @@
         frame.intermission = CanIntermission;
         frame.dlc = 4'(frame.dlc % 9);
         frame.fill_payload();
+      end
+      if (frame.intermission < shortest_intermission) begin
+        frame.intermission = shortest_intermission;
+        frame.build();
       end
       if (force_intermission != 0 && !frame.faulty()) begin
         frame.overload = 0;

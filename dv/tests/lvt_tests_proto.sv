@@ -261,6 +261,7 @@
     longint unsigned boundary_edges;
     longint unsigned focus_records;
     bit step_phase;  // for CAN generators of run_probed
+    bit short_gaps;  // CAN frames may start in the second intermission bit
     bit probe_raw[NumLines][$];
     bit probe_level[NumLines][$];  // members, since a queue argument is copied on every call
     longint unsigned probe_first;
@@ -462,6 +463,7 @@
       if ($cast(can, gen)) begin
         can.plain_frames = $test$plusargs("CAN_PLAIN");
         can.step_phase = step_phase;
+        if (short_gaps) can.shortest_intermission = 1;
       end
       if (probe) begin
         void'(keep(gen));
@@ -877,6 +879,7 @@
       bit probe;
       target = base.plusarg("FRAMES", 1000);
       probe_limit = base.plusarg("PROBE_FRAMES", 300);
+      short_gaps = 1;
       budget = base.plusarg("BUDGET", 10000);
       while (frames_of(
           focus
