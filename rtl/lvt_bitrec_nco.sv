@@ -132,6 +132,7 @@ module lvt_bitrec_nco
       bit_case_t bits;
       logic decide, use_hunt, value, mark, edge_event;
       bpos_t next_last, next_point, nominal, low, high, early, late, floor_pos;
+      bpos_t nominal_floor, early_floor, late_floor, next_floor;
       logic [1:0] move;
 
       decide = 1'b0;
@@ -140,6 +141,16 @@ module lvt_bitrec_nco
       mark = 1'b0;
       edge_event = 1'b0;
       move = 2'd0;
+      nominal = '0;
+      early = '0;
+      late = '0;
+      low = '0;
+      high = '0;
+      floor_pos = '0;
+      nominal_floor = '0;
+      early_floor = '0;
+      late_floor = '0;
+      next_floor = '0;
       next_last = '0;
       next_point = '0;
       hunt = hunt_word_i[SPC];
@@ -196,6 +207,11 @@ module lvt_bitrec_nco
               high = add(point, timing_i.high[bits.start]);
               floor_pos = last + 8'sd6;
             end
+            // Each point is set against the floor before the edge is classified
+            nominal_floor = (nominal < floor_pos) ? floor_pos : nominal;
+            early_floor = (early < floor_pos) ? floor_pos : early;
+            late_floor = (late < floor_pos) ? floor_pos : late;
+            next_floor = nominal_floor;
 
             if (entry.edge_pos <= nominal && !entry.found) begin
               // window reaches past the view
@@ -207,9 +223,11 @@ module lvt_bitrec_nco
             end else if (entry.edge_pos <= nominal && entry.edge_pos < low) begin
               move = 2'd1;
               next_point = early;
+              next_floor = early_floor;
             end else if (entry.edge_pos <= nominal) begin
               move = 2'd2;
               next_point = late;
+              next_floor = late_floor;
             end else begin
               move = 2'd3;
               next_point = nominal;
@@ -224,7 +242,7 @@ module lvt_bitrec_nco
                 steps = '0;
                 clamps = '0;
               end else begin
-                next_last = (next_point < floor_pos) ? floor_pos : next_point;
+                next_last = next_floor;
                 steps = steps + 2'd1;
                 if (move == 2'd1) clamps = clamps - 3'd1;
                 if (move == 2'd2) clamps = clamps + 3'd1;
