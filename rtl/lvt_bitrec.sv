@@ -199,7 +199,7 @@ module lvt_bitrec
       .rst_ni(rst_ni),
       .enable_i(enable_q && async_mode_q),
       .valid_i(tag_q.valid),
-      .restart_i(restart_q),
+      .restart_i(restart && enable_i && async_mode_q),
       .can_i(can_mode_q),
       .level_i(data_level_q),
       .search_i(search_table),

@@ -12,7 +12,7 @@ module lvt_bitrec_nco
     input  logic                               rst_ni,
     input  logic                               enable_i,
     input  logic                               valid_i,
-    input  logic                               restart_i,
+    input  logic                               restart_i,    // the next word restarts the slot
     input  logic                               can_i,        // CAN synchronization rules
     input  logic          [         SPC-1:0]   level_i,
     input  search_entry_t [         2*SPC:0]   search_i,
@@ -36,6 +36,35 @@ module lvt_bitrec_nco
     return bpos_t'(sum);
   endfunction
 
+  function automatic bpos_t plus(bpos_t left, bpos_t right);
+    return left + right;
+  endfunction
+
+  // One-hot of a position in this word
+  function automatic logic [SPC-1:0] hot_of(bpos_t pos);
+    logic [SPC-1:0] hot;
+    for (int index = 0; index < SPC; index++) hot[index] = pos == bpos_t'(index);
+    return hot;
+  endfunction
+
+  // Table entries picked by a one-hot position. The AND-OR form keeps the
+  // load on each select line to one entry, where a binary index would drive
+  // every entry of the table through the mux tree.
+  function automatic search_entry_t pick_search(logic [SPC-1:0] hot,
+                                                search_entry_t [SPC-1:0] entries);
+    search_entry_t entry;
+    entry = '0;
+    for (int index = 0; index < SPC; index++) if (hot[index]) entry = entry | entries[index];
+    return entry;
+  endfunction
+
+  function automatic hunt_entry_t pick_hunt(logic [SPC-1:0] hot, hunt_entry_t [SPC-1:0] entries);
+    hunt_entry_t entry;
+    entry = '0;
+    for (int index = 0; index < SPC; index++) if (hot[index]) entry = entry | entries[index];
+    return entry;
+  endfunction
+
   // Hunt table index of an anchor, saturated to the start of the view
   function automatic logic [PosBits+1:0] anchor_index(bpos_t anchor);
     if (anchor < -Word - 8'sd1) return '0;
@@ -55,7 +84,9 @@ module lvt_bitrec_nco
   logic [3:0] left_q;  // decisions left in the UART frame
   logic [FracW-1:0] frac_q;  // fraction of the latest bit start
   bit_case_t case_q;
-  logic restart_pending_q;
+  logic fresh_q;  // latest bit starts at the first sample of this word
+  logic [SPC-1:0] last_hot_q;  // last decision or hunt anchor in the last word
+  logic [SPC-1:0] pending_hot_q;
   origin_t origin_q;
 
   // PHASE OF THE WORD ORIGIN
@@ -77,7 +108,10 @@ module lvt_bitrec_nco
   // its tabulated edge, three compares against the resync bounds and a
   // select. The bounds follow the sample point of the last bit through
   // constants, so a floor that moved the decision never moves them.
-  logic restart, running, far_now, start, sof, from_edge, pending_far, far_carried;
+  logic running, far_now, start, sof, from_edge, pending_far, far_carried;
+  logic [SPC-1:0] last_hot, pending_hot;
+  search_entry_t [SPC-1:0] search_last, search_this;
+  hunt_entry_t [SPC-1:0] hunt_last, hunt_this;
   nco_mode_e kind;
   bpos_t last, point, pending, resume, edge_origin;
   logic [1:0] steps;
@@ -86,7 +120,15 @@ module lvt_bitrec_nco
   decision_t [DECISION_LANES-1:0] decision;
 
   always_comb begin
-    restart = restart_i || restart_pending_q;
+    for (int index = 0; index < SPC; index++) begin
+      search_last[index] = search_i[index+1];
+      search_this[index] = search_i[SPC+1+index];
+      hunt_last[index] = hunt_i[index];
+      hunt_this[index] = hunt_i[SPC+index];
+    end
+  end
+
+  always_comb begin
     kind = mode_q;
     far_now = far_q;
     last = last_q;
@@ -96,7 +138,9 @@ module lvt_bitrec_nco
     start = start_q;
     sof = sof_q;
     left = left_q;
-    from_edge = 1'b0;
+    last_hot = last_hot_q;
+    pending_hot = pending_hot_q;
+    from_edge = fresh_q;
     edge_origin = '0;
     steps = '0;
     clamps = '0;
@@ -104,23 +148,9 @@ module lvt_bitrec_nco
     far_carried = 1'b0;
     decision = '0;
 
-    // A restarted CAN slot starts a bit at the first sample of the word
-    if (restart) begin
-      left = '0;
-      far_now = 1'b0;
-      last = Old;
-      start = 1'b0;
-      sof = 1'b0;
-      if (can_i) begin
-        kind = MODE_LOCK;
-        pending = timing_i.point;
-        point = timing_i.point;
-        from_edge = 1'b1;
-      end else begin
-        kind = MODE_HUNT_WORD;
-      end
-    end else if (kind == MODE_LOCK && far_now) begin
+    if (kind == MODE_LOCK && far_now) begin
       pending = far_ready_q ? far_i.point : bpos_t'(SatHigh);
+      pending_hot = far_ready_q ? hot_of(far_i.point) : '0;
       point = far_i.point;
       resume = far_i.resume;
     end
@@ -134,6 +164,7 @@ module lvt_bitrec_nco
       bpos_t next_last, next_point, nominal, low, high, early, late, floor_pos;
       bpos_t nominal_floor, early_floor, late_floor, next_floor;
       logic [1:0] move;
+      logic [SPC-1:0] next_hot, nominal_hot, early_hot, late_hot;
 
       decide = 1'b0;
       use_hunt = 1'b0;
@@ -151,6 +182,10 @@ module lvt_bitrec_nco
       early_floor = '0;
       late_floor = '0;
       next_floor = '0;
+      next_hot = '0;
+      nominal_hot = '0;
+      early_hot = '0;
+      late_hot = '0;
       next_last = '0;
       next_point = '0;
       hunt = hunt_word_i[SPC];
@@ -161,15 +196,16 @@ module lvt_bitrec_nco
         unique case (kind)
           MODE_LOCK: begin
             if (pending < Word) begin
-              if (start && level_i[pending[PosBits-1:0]]) begin
+              if (start && |(pending_hot & level_i)) begin
                 // false start: hunt on after its edge
                 use_hunt = 1'b1;
                 hunt = hunt_word_i[anchor_index(resume)];
               end else begin
                 decide = 1'b1;
                 next_last = pending;
+                next_hot = pending_hot;
                 next_point = point;
-                value = level_i[pending[PosBits-1:0]];
+                value = |(pending_hot & level_i);
                 mark = sof;
                 if (start) left = timing_i.frame_bits;
               end
@@ -177,6 +213,7 @@ module lvt_bitrec_nco
               running = 1'b0;
               pending_far = far_now || pending >= View;
               far_carried = far_now;
+              pending_hot = hot_of(pending - Word);
             end
           end
           MODE_HUNT_WORD: begin
@@ -185,13 +222,12 @@ module lvt_bitrec_nco
           end
           MODE_HUNT: begin
             use_hunt = 1'b1;
-            if (step == 0) hunt = hunt_i[(PosBits+1)'(last+Word)];
-            else hunt = hunt_i[SPC+int'(last[PosBits-1:0])];
+            hunt = (step == 0) ? pick_hunt(last_hot, hunt_last) : pick_hunt(last_hot, hunt_this);
           end
           default: begin
             // search the window after the last decision
-            if (step != 0) entry = search_i[SPC+1+int'(last[PosBits-1:0])];
-            else if (!far_now) entry = search_i[(PosBits+1)'(last+Word+8'sd1)];
+            if (step != 0) entry = pick_search(last_hot, search_this);
+            else if (!far_now) entry = pick_search(last_hot, search_last);
             if (far_now) begin
               nominal = far_i.nominal;
               early = far_i.early;
@@ -200,11 +236,13 @@ module lvt_bitrec_nco
               high = far_i.high;
               floor_pos = Old;
             end else begin
-              nominal = add(point, timing_i.nominal[bits.next]);
-              early = add(point, timing_i.early[bits.next]);
-              late = add(point, timing_i.late[bits.next]);
-              low = add(point, timing_i.low[bits.start+2'(bits.frac)]);
-              high = add(point, timing_i.high[bits.start]);
+              // A point used here lies in this or the last word, so these
+              // sums stay inside the position type without saturation.
+              nominal = plus(point, timing_i.nominal[bits.next]);
+              early = plus(point, timing_i.early[bits.next]);
+              late = plus(point, timing_i.late[bits.next]);
+              low = plus(point, timing_i.low[bits.start+2'(bits.frac)]);
+              high = plus(point, timing_i.high[bits.start]);
               floor_pos = last + 8'sd6;
             end
             // Each point is set against the floor before the edge is classified
@@ -212,6 +250,10 @@ module lvt_bitrec_nco
             early_floor = (early < floor_pos) ? floor_pos : early;
             late_floor = (late < floor_pos) ? floor_pos : late;
             next_floor = nominal_floor;
+            nominal_hot = hot_of(nominal_floor);
+            early_hot = hot_of(early_floor);
+            late_hot = hot_of(late_floor);
+            next_hot = nominal_hot;
 
             if (entry.edge_pos <= nominal && !entry.found) begin
               // window reaches past the view
@@ -224,10 +266,12 @@ module lvt_bitrec_nco
               move = 2'd1;
               next_point = early;
               next_floor = early_floor;
+              next_hot = early_hot;
             end else if (entry.edge_pos <= nominal) begin
               move = 2'd2;
               next_point = late;
               next_floor = late_floor;
+              next_hot = late_hot;
             end else begin
               move = 2'd3;
               next_point = nominal;
@@ -237,6 +281,7 @@ module lvt_bitrec_nco
               if (edge_event) begin
                 next_point = entry.point;
                 next_last = entry.decision;
+                next_hot = hot_of(entry.decision);
                 from_edge = 1'b1;
                 edge_origin = entry.edge_pos;
                 steps = '0;
@@ -249,12 +294,13 @@ module lvt_bitrec_nco
               end
               if (next_last < Word) begin
                 decide = 1'b1;
-                value = edge_event ? entry.value : level_i[next_last[PosBits-1:0]];
+                value = edge_event ? entry.value : |(next_hot & level_i);
               end else begin
                 // decision in a later word
                 running = 1'b0;
                 kind = MODE_LOCK;
                 pending = next_last;
+                pending_hot = hot_of(next_last - Word);
                 point = next_point;
                 sof = mark;
                 start = 1'b0;
@@ -269,6 +315,7 @@ module lvt_bitrec_nco
             HUNT_FOUND: begin
               decide = 1'b1;
               next_last = hunt.decision;
+              next_hot = hot_of(hunt.decision);
               next_point = hunt.point;
               value = 1'b0;
               mark = 1'b1;
@@ -282,6 +329,7 @@ module lvt_bitrec_nco
               running = 1'b0;
               kind = MODE_LOCK;
               pending = hunt.decision;
+              pending_hot = hot_of(hunt.decision - Word);
               point = hunt.point;
               resume = hunt.resume;
               sof = 1'b1;
@@ -305,6 +353,7 @@ module lvt_bitrec_nco
           decision[step].sof = mark;
           decision[step].pos = PosW'(next_last[PosBits-1:0]);
           last = next_last;
+          last_hot = next_hot;
           point = next_point;
           far_now = 1'b0;
           sof = 1'b0;
@@ -360,8 +409,28 @@ module lvt_bitrec_nco
       left_q <= '0;
       frac_q <= '0;
       case_q <= '0;
-      restart_pending_q <= 1'b1;
+      fresh_q <= 1'b0;
+      last_hot_q <= '0;
+      pending_hot_q <= '0;
       origin_q <= '0;
+    end else if (restart_i) begin
+      // A restarted CAN slot starts a bit at the first sample of the next
+      // word, and the other modes hunt from there without a floor.
+      mode_q <= can_i ? MODE_LOCK : MODE_HUNT_WORD;
+      far_q <= 1'b0;
+      far_ready_q <= 1'b0;
+      last_q <= Old;
+      point_q <= timing_i.point;
+      pending_q <= timing_i.point;
+      start_q <= 1'b0;
+      sof_q <= 1'b0;
+      left_q <= '0;
+      frac_q <= '0;
+      case_q <= timing_i.edge_case[0];
+      fresh_q <= can_i;
+      last_hot_q <= '0;
+      pending_hot_q <= hot_of(timing_i.point);
+      if (enable_i && valid_i) origin_q <= origin_d;
     end else if (enable_i) begin
       if (valid_i) begin
         mode_q <= mode_d;
@@ -376,10 +445,10 @@ module lvt_bitrec_nco
         left_q <= left;
         frac_q <= from_edge ? timing_i.edge_frac[steps] : word_frac[steps];
         case_q <= from_edge ? timing_i.edge_case[steps] : word_case[steps];
-        restart_pending_q <= 1'b0;
+        fresh_q <= 1'b0;
+        last_hot_q <= last_hot;
+        pending_hot_q <= pending_hot;
         origin_q <= origin_d;
-      end else if (restart_i) begin
-        restart_pending_q <= 1'b1;
       end
     end
   end
