@@ -161,8 +161,15 @@ module lvt_bitrec_nco
       hunt_entry_t hunt;
       bit_case_t bits;
       logic decide, use_hunt, value, mark, edge_event;
-      bpos_t next_last, next_point, nominal, low, high, early, late, floor_pos;
+      bpos_t next_last, next_point, nominal, early, late, floor_pos;
       bpos_t nominal_floor, early_floor, late_floor, next_floor;
+      bpos_t [1:0] nominal_case, early_case, late_case;
+      bpos_t [3:0] low_case;
+      bpos_t [2:0] high_case;
+      logic [1:0] window_case;
+      logic [3:0] below_case;
+      logic [2:0] above_case;
+      logic in_window, below, above;
       logic [1:0] move;
       logic [SPC-1:0] next_hot, nominal_hot, early_hot, late_hot;
 
@@ -172,11 +179,20 @@ module lvt_bitrec_nco
       mark = 1'b0;
       edge_event = 1'b0;
       move = 2'd0;
+      nominal_case = '0;
+      early_case = '0;
+      late_case = '0;
+      low_case = '0;
+      high_case = '0;
+      window_case = '0;
+      below_case = '0;
+      above_case = '0;
+      in_window = 1'b0;
+      below = 1'b0;
+      above = 1'b0;
       nominal = '0;
       early = '0;
       late = '0;
-      low = '0;
-      high = '0;
       floor_pos = '0;
       nominal_floor = '0;
       early_floor = '0;
@@ -228,23 +244,30 @@ module lvt_bitrec_nco
             // search the window after the last decision
             if (step != 0) entry = pick_search(last_hot, search_this);
             else if (!far_now) entry = pick_search(last_hot, search_last);
-            if (far_now) begin
-              nominal = far_i.nominal;
-              early = far_i.early;
-              late = far_i.late;
-              low = far_i.low;
-              high = far_i.high;
-              floor_pos = Old;
-            end else begin
-              // A point used here lies in this or the last word, so these
-              // sums stay inside the position type without saturation.
-              nominal = plus(point, timing_i.nominal[bits.next]);
-              early = plus(point, timing_i.early[bits.next]);
-              late = plus(point, timing_i.late[bits.next]);
-              low = plus(point, timing_i.low[bits.start+2'(bits.frac)]);
-              high = plus(point, timing_i.high[bits.start]);
-              floor_pos = last + 8'sd6;
+            // Every carry case is summed and compared at once, and the case of
+            // the bit only picks among the results. A point used here lies in
+            // this or the last word, so the sums need no saturation.
+            for (int carry = 0; carry < 2; carry++) begin
+              nominal_case[carry] = far_now ? far_i.nominal : plus(point, timing_i.nominal[carry]);
+              early_case[carry] = far_now ? far_i.early : plus(point, timing_i.early[carry]);
+              late_case[carry] = far_now ? far_i.late : plus(point, timing_i.late[carry]);
+              window_case[carry] = entry.edge_pos <= nominal_case[carry];
             end
+            for (int index = 0; index < 4; index++) begin
+              low_case[index] = far_now ? far_i.low : plus(point, timing_i.low[index]);
+              below_case[index] = entry.edge_pos < low_case[index];
+            end
+            for (int index = 0; index < 3; index++) begin
+              high_case[index] = far_now ? far_i.high : plus(point, timing_i.high[index]);
+              above_case[index] = entry.edge_pos > high_case[index];
+            end
+            nominal = nominal_case[bits.next];
+            early = early_case[bits.next];
+            late = late_case[bits.next];
+            in_window = window_case[bits.next];
+            below = below_case[bits.start+2'(bits.frac)];
+            above = above_case[bits.start];
+            floor_pos = far_now ? Old : last + 8'sd6;
             // Each point is set against the floor before the edge is classified
             nominal_floor = (nominal < floor_pos) ? floor_pos : nominal;
             early_floor = (early < floor_pos) ? floor_pos : early;
@@ -255,19 +278,18 @@ module lvt_bitrec_nco
             late_hot = hot_of(late_floor);
             next_hot = nominal_hot;
 
-            if (entry.edge_pos <= nominal && !entry.found) begin
+            if (in_window && !entry.found) begin
               // window reaches past the view
               running = 1'b0;
-            end else if (entry.edge_pos <= nominal && (can_i && entry.hard
-                || (entry.edge_pos >= low && entry.edge_pos <= high))) begin
+            end else if (in_window && (can_i && entry.hard || (!below && !above))) begin
               edge_event = 1'b1;
               mark = can_i && entry.hard;
-            end else if (entry.edge_pos <= nominal && entry.edge_pos < low) begin
+            end else if (in_window && below) begin
               move = 2'd1;
               next_point = early;
               next_floor = early_floor;
               next_hot = early_hot;
-            end else if (entry.edge_pos <= nominal) begin
+            end else if (in_window) begin
               move = 2'd2;
               next_point = late;
               next_floor = late_floor;
