@@ -104,6 +104,9 @@ module lvt_bitrec_nco
   end
 
   // STEPS
+  // Old-epoch words that follow a commit meet the new constants with the old
+  // state, which can place a point before the word. Such a step ends the word
+  // without a decision, and the restart that follows sets a new state.
   // Every step starts from a decision (or the word start) and is a lookup of
   // its tabulated edge, three compares against the resync bounds and a
   // select. The bounds follow the sample point of the last bit through
@@ -211,7 +214,9 @@ module lvt_bitrec_nco
       if (running) begin
         unique case (kind)
           MODE_LOCK: begin
-            if (pending < Word) begin
+            if (pending < 0) begin
+              running = 1'b0;
+            end else if (pending < Word) begin
               if (start && |(pending_hot & level_i)) begin
                 // false start: hunt on after its edge
                 use_hunt = 1'b1;
@@ -314,7 +319,9 @@ module lvt_bitrec_nco
                 if (move == 2'd1) clamps = clamps - 3'd1;
                 if (move == 2'd2) clamps = clamps + 3'd1;
               end
-              if (next_last < Word) begin
+              if (next_last < 0) begin
+                running = 1'b0;
+              end else if (next_last < Word) begin
                 decide = 1'b1;
                 value = edge_event ? entry.value : |(next_hot & level_i);
               end else begin
@@ -335,7 +342,8 @@ module lvt_bitrec_nco
         if (use_hunt) begin
           unique case (hunt.kind)
             HUNT_FOUND: begin
-              decide = 1'b1;
+              decide = hunt.decision >= 0;
+              running = hunt.decision >= 0;
               next_last = hunt.decision;
               next_hot = hot_of(hunt.decision);
               next_point = hunt.point;
