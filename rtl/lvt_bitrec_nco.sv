@@ -12,7 +12,7 @@ module lvt_bitrec_nco
     input  logic                               rst_ni,
     input  logic                               enable_i,
     input  logic                               valid_i,
-    input  logic                               restart_i,
+    input  logic                               restart_i,    // the next word restarts the slot
     input  logic                               can_i,        // CAN synchronization rules
     input  logic          [         SPC-1:0]   level_i,
     input  search_entry_t [         2*SPC:0]   search_i,
@@ -36,6 +36,35 @@ module lvt_bitrec_nco
     return bpos_t'(sum);
   endfunction
 
+  function automatic bpos_t plus(bpos_t left, bpos_t right);
+    return left + right;
+  endfunction
+
+  // One-hot of a position in this word
+  function automatic logic [SPC-1:0] hot_of(bpos_t pos);
+    logic [SPC-1:0] hot;
+    for (int index = 0; index < SPC; index++) hot[index] = pos == bpos_t'(index);
+    return hot;
+  endfunction
+
+  // Table entries picked by a one-hot position. The AND-OR form keeps the
+  // load on each select line to one entry, where a binary index would drive
+  // every entry of the table through the mux tree.
+  function automatic search_entry_t pick_search(logic [SPC-1:0] hot,
+                                                search_entry_t [SPC-1:0] entries);
+    search_entry_t entry;
+    entry = '0;
+    for (int index = 0; index < SPC; index++) if (hot[index]) entry = entry | entries[index];
+    return entry;
+  endfunction
+
+  function automatic hunt_entry_t pick_hunt(logic [SPC-1:0] hot, hunt_entry_t [SPC-1:0] entries);
+    hunt_entry_t entry;
+    entry = '0;
+    for (int index = 0; index < SPC; index++) if (hot[index]) entry = entry | entries[index];
+    return entry;
+  endfunction
+
   // Hunt table index of an anchor, saturated to the start of the view
   function automatic logic [PosBits+1:0] anchor_index(bpos_t anchor);
     if (anchor < -Word - 8'sd1) return '0;
@@ -55,7 +84,9 @@ module lvt_bitrec_nco
   logic [3:0] left_q;  // decisions left in the UART frame
   logic [FracW-1:0] frac_q;  // fraction of the latest bit start
   bit_case_t case_q;
-  logic restart_pending_q;
+  logic fresh_q;  // latest bit starts at the first sample of this word
+  logic [SPC-1:0] last_hot_q;  // last decision or hunt anchor in the last word
+  logic [SPC-1:0] pending_hot_q;
   origin_t origin_q;
 
   // PHASE OF THE WORD ORIGIN
@@ -73,11 +104,17 @@ module lvt_bitrec_nco
   end
 
   // STEPS
+  // Old-epoch words that follow a commit meet the new constants with the old
+  // state, which can place a point before the word. Such a step ends the word
+  // without a decision, and the restart that follows sets a new state.
   // Every step starts from a decision (or the word start) and is a lookup of
   // its tabulated edge, three compares against the resync bounds and a
   // select. The bounds follow the sample point of the last bit through
   // constants, so a floor that moved the decision never moves them.
-  logic restart, running, far_now, start, sof, from_edge, pending_far, far_carried;
+  logic running, far_now, start, sof, from_edge, pending_far, far_carried;
+  logic [SPC-1:0] last_hot, pending_hot;
+  search_entry_t [SPC-1:0] search_last, search_this;
+  hunt_entry_t [SPC-1:0] hunt_last, hunt_this;
   nco_mode_e kind;
   bpos_t last, point, pending, resume, edge_origin;
   logic [1:0] steps;
@@ -86,7 +123,15 @@ module lvt_bitrec_nco
   decision_t [DECISION_LANES-1:0] decision;
 
   always_comb begin
-    restart = restart_i || restart_pending_q;
+    for (int index = 0; index < SPC; index++) begin
+      search_last[index] = search_i[index+1];
+      search_this[index] = search_i[SPC+1+index];
+      hunt_last[index] = hunt_i[index];
+      hunt_this[index] = hunt_i[SPC+index];
+    end
+  end
+
+  always_comb begin
     kind = mode_q;
     far_now = far_q;
     last = last_q;
@@ -96,7 +141,9 @@ module lvt_bitrec_nco
     start = start_q;
     sof = sof_q;
     left = left_q;
-    from_edge = 1'b0;
+    last_hot = last_hot_q;
+    pending_hot = pending_hot_q;
+    from_edge = fresh_q;
     edge_origin = '0;
     steps = '0;
     clamps = '0;
@@ -104,23 +151,9 @@ module lvt_bitrec_nco
     far_carried = 1'b0;
     decision = '0;
 
-    // A restarted CAN slot starts a bit at the first sample of the word
-    if (restart) begin
-      left = '0;
-      far_now = 1'b0;
-      last = Old;
-      start = 1'b0;
-      sof = 1'b0;
-      if (can_i) begin
-        kind = MODE_LOCK;
-        pending = timing_i.point;
-        point = timing_i.point;
-        from_edge = 1'b1;
-      end else begin
-        kind = MODE_HUNT_WORD;
-      end
-    end else if (kind == MODE_LOCK && far_now) begin
+    if (kind == MODE_LOCK && far_now) begin
       pending = far_ready_q ? far_i.point : bpos_t'(SatHigh);
+      pending_hot = far_ready_q ? hot_of(far_i.point) : '0;
       point = far_i.point;
       resume = far_i.resume;
     end
@@ -131,8 +164,17 @@ module lvt_bitrec_nco
       hunt_entry_t hunt;
       bit_case_t bits;
       logic decide, use_hunt, value, mark, edge_event;
-      bpos_t next_last, next_point, nominal, low, high, early, late, floor_pos;
+      bpos_t next_last, next_point, nominal, early, late, floor_pos;
+      bpos_t nominal_floor, early_floor, late_floor, next_floor;
+      bpos_t [1:0] nominal_case, early_case, late_case;
+      bpos_t [3:0] low_case;
+      bpos_t [2:0] high_case;
+      logic [1:0] window_case;
+      logic [3:0] below_case;
+      logic [2:0] above_case;
+      logic in_window, below, above;
       logic [1:0] move;
+      logic [SPC-1:0] next_hot, nominal_hot, early_hot, late_hot;
 
       decide = 1'b0;
       use_hunt = 1'b0;
@@ -140,6 +182,29 @@ module lvt_bitrec_nco
       mark = 1'b0;
       edge_event = 1'b0;
       move = 2'd0;
+      nominal_case = '0;
+      early_case = '0;
+      late_case = '0;
+      low_case = '0;
+      high_case = '0;
+      window_case = '0;
+      below_case = '0;
+      above_case = '0;
+      in_window = 1'b0;
+      below = 1'b0;
+      above = 1'b0;
+      nominal = '0;
+      early = '0;
+      late = '0;
+      floor_pos = '0;
+      nominal_floor = '0;
+      early_floor = '0;
+      late_floor = '0;
+      next_floor = '0;
+      next_hot = '0;
+      nominal_hot = '0;
+      early_hot = '0;
+      late_hot = '0;
       next_last = '0;
       next_point = '0;
       hunt = hunt_word_i[SPC];
@@ -149,16 +214,19 @@ module lvt_bitrec_nco
       if (running) begin
         unique case (kind)
           MODE_LOCK: begin
-            if (pending < Word) begin
-              if (start && level_i[pending[PosBits-1:0]]) begin
+            if (pending < 0) begin
+              running = 1'b0;
+            end else if (pending < Word) begin
+              if (start && |(pending_hot & level_i)) begin
                 // false start: hunt on after its edge
                 use_hunt = 1'b1;
                 hunt = hunt_word_i[anchor_index(resume)];
               end else begin
                 decide = 1'b1;
                 next_last = pending;
+                next_hot = pending_hot;
                 next_point = point;
-                value = level_i[pending[PosBits-1:0]];
+                value = |(pending_hot & level_i);
                 mark = sof;
                 if (start) left = timing_i.frame_bits;
               end
@@ -166,6 +234,7 @@ module lvt_bitrec_nco
               running = 1'b0;
               pending_far = far_now || pending >= View;
               far_carried = far_now;
+              pending_hot = hot_of(pending - Word);
             end
           end
           MODE_HUNT_WORD: begin
@@ -174,42 +243,62 @@ module lvt_bitrec_nco
           end
           MODE_HUNT: begin
             use_hunt = 1'b1;
-            if (step == 0) hunt = hunt_i[(PosBits+1)'(last+Word)];
-            else hunt = hunt_i[SPC+int'(last[PosBits-1:0])];
+            hunt = (step == 0) ? pick_hunt(last_hot, hunt_last) : pick_hunt(last_hot, hunt_this);
           end
           default: begin
             // search the window after the last decision
-            if (step != 0) entry = search_i[SPC+1+int'(last[PosBits-1:0])];
-            else if (!far_now) entry = search_i[(PosBits+1)'(last+Word+8'sd1)];
-            if (far_now) begin
-              nominal = far_i.nominal;
-              early = far_i.early;
-              late = far_i.late;
-              low = far_i.low;
-              high = far_i.high;
-              floor_pos = Old;
-            end else begin
-              nominal = add(point, timing_i.nominal[bits.next]);
-              early = add(point, timing_i.early[bits.next]);
-              late = add(point, timing_i.late[bits.next]);
-              low = add(point, timing_i.low[bits.start+2'(bits.frac)]);
-              high = add(point, timing_i.high[bits.start]);
-              floor_pos = last + 8'sd6;
+            if (step != 0) entry = pick_search(last_hot, search_this);
+            else if (!far_now) entry = pick_search(last_hot, search_last);
+            // Every carry case is summed and compared at once, and the case of
+            // the bit only picks among the results. A point used here lies in
+            // this or the last word, so the sums need no saturation.
+            for (int carry = 0; carry < 2; carry++) begin
+              nominal_case[carry] = far_now ? far_i.nominal : plus(point, timing_i.nominal[carry]);
+              early_case[carry] = far_now ? far_i.early : plus(point, timing_i.early[carry]);
+              late_case[carry] = far_now ? far_i.late : plus(point, timing_i.late[carry]);
+              window_case[carry] = entry.edge_pos <= nominal_case[carry];
             end
+            for (int index = 0; index < 4; index++) begin
+              low_case[index] = far_now ? far_i.low : plus(point, timing_i.low[index]);
+              below_case[index] = entry.edge_pos < low_case[index];
+            end
+            for (int index = 0; index < 3; index++) begin
+              high_case[index] = far_now ? far_i.high : plus(point, timing_i.high[index]);
+              above_case[index] = entry.edge_pos > high_case[index];
+            end
+            nominal = nominal_case[bits.next];
+            early = early_case[bits.next];
+            late = late_case[bits.next];
+            in_window = window_case[bits.next];
+            below = below_case[bits.start+2'(bits.frac)];
+            above = above_case[bits.start];
+            floor_pos = far_now ? Old : last + 8'sd6;
+            // Each point is set against the floor before the edge is classified
+            nominal_floor = (nominal < floor_pos) ? floor_pos : nominal;
+            early_floor = (early < floor_pos) ? floor_pos : early;
+            late_floor = (late < floor_pos) ? floor_pos : late;
+            next_floor = nominal_floor;
+            nominal_hot = hot_of(nominal_floor);
+            early_hot = hot_of(early_floor);
+            late_hot = hot_of(late_floor);
+            next_hot = nominal_hot;
 
-            if (entry.edge_pos <= nominal && !entry.found) begin
+            if (in_window && !entry.found) begin
               // window reaches past the view
               running = 1'b0;
-            end else if (entry.edge_pos <= nominal && (can_i && entry.hard
-                || (entry.edge_pos >= low && entry.edge_pos <= high))) begin
+            end else if (in_window && (can_i && entry.hard || (!below && !above))) begin
               edge_event = 1'b1;
               mark = can_i && entry.hard;
-            end else if (entry.edge_pos <= nominal && entry.edge_pos < low) begin
+            end else if (in_window && below) begin
               move = 2'd1;
               next_point = early;
-            end else if (entry.edge_pos <= nominal) begin
+              next_floor = early_floor;
+              next_hot = early_hot;
+            end else if (in_window) begin
               move = 2'd2;
               next_point = late;
+              next_floor = late_floor;
+              next_hot = late_hot;
             end else begin
               move = 2'd3;
               next_point = nominal;
@@ -219,24 +308,28 @@ module lvt_bitrec_nco
               if (edge_event) begin
                 next_point = entry.point;
                 next_last = entry.decision;
+                next_hot = hot_of(entry.decision);
                 from_edge = 1'b1;
                 edge_origin = entry.edge_pos;
                 steps = '0;
                 clamps = '0;
               end else begin
-                next_last = (next_point < floor_pos) ? floor_pos : next_point;
+                next_last = next_floor;
                 steps = steps + 2'd1;
                 if (move == 2'd1) clamps = clamps - 3'd1;
                 if (move == 2'd2) clamps = clamps + 3'd1;
               end
-              if (next_last < Word) begin
+              if (next_last < 0) begin
+                running = 1'b0;
+              end else if (next_last < Word) begin
                 decide = 1'b1;
-                value = edge_event ? entry.value : level_i[next_last[PosBits-1:0]];
+                value = edge_event ? entry.value : |(next_hot & level_i);
               end else begin
                 // decision in a later word
                 running = 1'b0;
                 kind = MODE_LOCK;
                 pending = next_last;
+                pending_hot = hot_of(next_last - Word);
                 point = next_point;
                 sof = mark;
                 start = 1'b0;
@@ -249,8 +342,10 @@ module lvt_bitrec_nco
         if (use_hunt) begin
           unique case (hunt.kind)
             HUNT_FOUND: begin
-              decide = 1'b1;
+              decide = hunt.decision >= 0;
+              running = hunt.decision >= 0;
               next_last = hunt.decision;
+              next_hot = hot_of(hunt.decision);
               next_point = hunt.point;
               value = 1'b0;
               mark = 1'b1;
@@ -264,6 +359,7 @@ module lvt_bitrec_nco
               running = 1'b0;
               kind = MODE_LOCK;
               pending = hunt.decision;
+              pending_hot = hot_of(hunt.decision - Word);
               point = hunt.point;
               resume = hunt.resume;
               sof = 1'b1;
@@ -287,6 +383,7 @@ module lvt_bitrec_nco
           decision[step].sof = mark;
           decision[step].pos = PosW'(next_last[PosBits-1:0]);
           last = next_last;
+          last_hot = next_hot;
           point = next_point;
           far_now = 1'b0;
           sof = 1'b0;
@@ -342,8 +439,28 @@ module lvt_bitrec_nco
       left_q <= '0;
       frac_q <= '0;
       case_q <= '0;
-      restart_pending_q <= 1'b1;
+      fresh_q <= 1'b0;
+      last_hot_q <= '0;
+      pending_hot_q <= '0;
       origin_q <= '0;
+    end else if (restart_i) begin
+      // A restarted CAN slot starts a bit at the first sample of the next
+      // word, and the other modes hunt from there without a floor.
+      mode_q <= can_i ? MODE_LOCK : MODE_HUNT_WORD;
+      far_q <= 1'b0;
+      far_ready_q <= 1'b0;
+      last_q <= Old;
+      point_q <= timing_i.point;
+      pending_q <= timing_i.point;
+      start_q <= 1'b0;
+      sof_q <= 1'b0;
+      left_q <= '0;
+      frac_q <= '0;
+      case_q <= timing_i.edge_case[0];
+      fresh_q <= can_i;
+      last_hot_q <= '0;
+      pending_hot_q <= hot_of(timing_i.point);
+      if (enable_i && valid_i) origin_q <= origin_d;
     end else if (enable_i) begin
       if (valid_i) begin
         mode_q <= mode_d;
@@ -358,10 +475,10 @@ module lvt_bitrec_nco
         left_q <= left;
         frac_q <= from_edge ? timing_i.edge_frac[steps] : word_frac[steps];
         case_q <= from_edge ? timing_i.edge_case[steps] : word_case[steps];
-        restart_pending_q <= 1'b0;
+        fresh_q <= 1'b0;
+        last_hot_q <= last_hot;
+        pending_hot_q <= pending_hot;
         origin_q <= origin_d;
-      end else if (restart_i) begin
-        restart_pending_q <= 1'b1;
       end
     end
   end
