@@ -428,8 +428,10 @@ can          the CAN decoder against an independent frame builder and destuffing
              receiver: standard and extended, data and remote frames, DLC 0 to 15,
              stuff bit after the last identifier bit, stuff, CRC, form and ACK
              errors, back-to-back frames with the SOF in the second and third
-             intermission bits, a frame after an error, 1 to DECISION_LANES decisions
-             per word
+             intermission bits, a frame after an error with nine and ten recessive
+             bits before it, the frame-start flag set as bit recovery sets it (a
+             dominant decision after ten recessive ones) and at random on recessive
+             decisions, 1 to DECISION_LANES decisions per word
 tree         comparator decisions and levels, condition fire maps and sources, multi-byte
              AND patterns in one slot and across slots, aborts around the deciding bit,
              the CAN identifier and I2C address formats
