@@ -371,8 +371,9 @@ module lvt_bitrec_nco
               pending_far = hunt.decision >= View;
             end
             default: begin
+              // A floor that reaches into the next word keeps its anchor
               running = 1'b0;
-              kind = MODE_HUNT_WORD;
+              kind = (kind == MODE_HUNT && last >= Word - 8'sd6) ? MODE_HUNT : MODE_HUNT_WORD;
             end
           endcase
         end
