@@ -408,14 +408,16 @@ module lvt_bitrec_nco
     far_ready_d = 1'b0;
     last_d = Old;
     point_d = point - Word;
-    pending_d = pending - Word;
+    // A carried decision lies in this word and a carried binary pending one in
+    // the next, so moving them by a word only sets the upper bits.
+    pending_d = bpos_t'(pending[PosBits-1:0]);
     resume_d = (resume < Old + Word) ? Old : resume - Word;
     unique case (kind)
       MODE_SEARCH: begin
         far_d = far_now || last < 0;
-        if (!far_d) last_d = last - Word;
+        if (!far_d) last_d = {{(BposW - PosBits) {1'b1}}, last[PosBits-1:0]};
       end
-      MODE_HUNT: last_d = last - Word;
+      MODE_HUNT: last_d = {{(BposW - PosBits) {1'b1}}, last[PosBits-1:0]};
       MODE_LOCK: begin
         // A far pending decision is only known to the wide count a word later
         far_d = pending_far;
