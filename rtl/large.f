@@ -32,6 +32,7 @@ rtl/lvt_stamp.sv
 rtl/lvt_bist_line.sv
 rtl/lvt_bist_field.sv
 rtl/lvt_bist_load.sv
+rtl/lvt_bist_record.sv
 rtl/lvt_bist.sv
 rtl/lvt_regs_check.sv
 rtl/lvt_regs_cfg.sv

@@ -321,94 +321,46 @@ module lvt_bist
   );
 
   // RECORD MISR
-  // Folds are delayed to cycle 11, where the sequencer result of the same word
-  // is taken. Comparator folds leave the tree one clock ahead of the others.
-  localparam int unsigned CmpFoldDelay = 3;
-  localparam int unsigned CondFoldDelay = 2;
+  logic [RecMisrW-1:0] record_term;
+  logic                rec_take;
+  logic [RecMisrW-1:0] rec_misr_q;
 
-  typedef struct packed {
-    logic [SPC-1:0] cmp_event;
-    logic [SPC-1:0] cmp_level;
-  } cmp_fold_t;
-
-  typedef struct packed {
-    logic [SPC-1:0]     fire;
-    logic [SourceW-1:0] source;
-    logic [FieldW-1:0]  field;
-  } cond_fold_t;
-
-  cmp_fold_t                      cmp_fold_d;
-  cmp_fold_t  [ CmpFoldDelay-1:0] cmp_fold_q;
-  cond_fold_t                     cond_fold_d;
-  cond_fold_t [CondFoldDelay-1:0] cond_fold_q;
-  cmp_fold_t                      cmp_fold;
-  cond_fold_t                     cond_fold;
-  logic       [     RecMisrW-1:0] record_v;
-  logic       [     RecMisrW-1:0] rec_misr_q;
-  logic                           rec_take;
-
-  // comparator folds, cycle 8
-  always_comb begin
-    cmp_fold_d = '0;
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      for (int unsigned c = 0; c < NumComparators; c++) begin
-        cmp_fold_d.cmp_event = cmp_fold_d.cmp_event ^ cmp_event_i[s][c];
-        cmp_fold_d.cmp_level = cmp_fold_d.cmp_level ^ cmp_level_i[s][c];
-      end
-    end
-  end
-
-  // condition folds, cycle 9
-  always_comb begin
-    cond_fold_d = '0;
-    for (int unsigned k = 0; k < NUM_CONDITIONS; k++) begin
-      cond_fold_d.fire = cond_fold_d.fire ^ fire_i[k];
-      for (int unsigned p = 0; p < SPC; p++) begin
-        if (fire_i[k][p]) begin
-          cond_fold_d.source = cond_fold_d.source ^ source_i[k][p];
-          cond_fold_d.field  = cond_fold_d.field ^ FieldW'(field_i[k][p]);
-        end
-      end
-    end
-  end
-
-  assign cmp_fold  = cmp_fold_q[CmpFoldDelay-1];
-  assign cond_fold = cond_fold_q[CondFoldDelay-1];
-
-  always_comb begin
-    record_v                        = '0;
-    record_v[1:0]                   = arm_state_i;
-    record_v[4:2]                   = (arm_state_i == ARM_ARMED) ? state_i : '0;
-    record_v[5]                     = trigger_i;
-    record_v[9:6]                   = trigger_i ? trig_pos_i : '0;
-    record_v[12:10]                 = trigger_i ? trig_state_i : '0;
-    record_v[15:13]                 = trigger_i ? trig_source_i : '0;
-    record_v[21:16]                 = trigger_i ? trig_field_i : FIELD_NONE;
-    record_v[22]                    = rearm_i;
-    record_v[26:23]                 = rearm_i ? rearm_pos_i : '0;
-    record_v[27]                    = step_overrun_i;
-    record_v[RecFireLsb+:SPC]       = cond_fold.fire;
-    record_v[RecSourceLsb+:SourceW] = cond_fold.source;
-    record_v[RecFieldLsb+:FieldW]   = cond_fold.field;
-    record_v[RecEventLsb+:SPC]      = cmp_fold.cmp_event;
-    record_v[RecLevelLsb+:SPC]      = cmp_fold.cmp_level;
-  end
-
-  assign rec_take = word_pipe_q[11] && session_q == SESSION_TREE;
+  lvt_bist_record #(
+      .SPC           (SPC),
+      .NUM_SLOTS     (NUM_SLOTS),
+      .NUM_CONDITIONS(NUM_CONDITIONS)
+  ) u_record (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_i        (word_pipe_q[11] && session_q == SESSION_TREE),
+      .cmp_event_i   (cmp_event_i),
+      .cmp_level_i   (cmp_level_i),
+      .fire_i        (fire_i),
+      .source_i      (source_i),
+      .field_i       (field_i),
+      .arm_state_i   (arm_state_i),
+      .state_i       (state_i),
+      .trigger_i     (trigger_i),
+      .trig_pos_i    (trig_pos_i),
+      .trig_state_i  (trig_state_i),
+      .trig_source_i (trig_source_i),
+      .trig_field_i  (trig_field_i),
+      .rearm_i       (rearm_i),
+      .rearm_pos_i   (rearm_pos_i),
+      .step_overrun_i(step_overrun_i),
+      .term_o        (record_term),
+      .step_o        (rec_take)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmp_fold_q  <= '0;
-      cond_fold_q <= '0;
-      rec_misr_q  <= '0;
+      rec_misr_q <= '0;
     end else begin
-      cmp_fold_q  <= {cmp_fold_q[CmpFoldDelay-2:0], cmp_fold_d};
-      cond_fold_q <= {cond_fold_q[CondFoldDelay-2:0], cond_fold_d};
       if (state_q == BIST_START) begin
         rec_misr_q <= '0;
       end else if (rec_take) begin
         rec_misr_q <= {rec_misr_q[RecMisrW-2:0], 1'b0}
-                    ^ (rec_misr_q[RecMisrW-1] ? RecMisrW'(MisrTaps) : '0) ^ record_v;
+                    ^ (rec_misr_q[RecMisrW-1] ? RecMisrW'(MisrTaps) : '0) ^ record_term;
       end else if (state_q == BIST_SHIFT && session_q == SESSION_TREE) begin
         rec_misr_q <= {rec_misr_q[RecMisrW-2:0], 1'b0};
       end

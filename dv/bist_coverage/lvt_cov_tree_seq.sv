@@ -1,6 +1,7 @@
 // Tree and sequencer of the large build, joined as in the top, for fault simulation.
 module lvt_cov_tree_seq
   import lvt_pkg::*;
+  import lvt_bist_pkg::*;
 #(
     localparam int unsigned NUM_SLOTS = 4,
     localparam int unsigned SPC = 16,
@@ -52,7 +53,11 @@ module lvt_cov_tree_seq
     output logic [StateW-1:0] state_o,
     output logic overrun_o,
     output logic step_overrun_o,
-    output logic [NUM_SLOTS-1:0] slot_run_o
+    output logic [NUM_SLOTS-1:0] slot_run_o,
+
+    // RECORD MISR INPUT
+    output logic [RecMisrW-1:0] record_term_o,
+    output logic record_step_o
 );
 
   localparam int unsigned SlotDelay = 3;  // bitrec input, cycle 4, to the tree, cycle 7
@@ -70,10 +75,10 @@ module lvt_cov_tree_seq
   // SLOT CONTROL DELAY
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_enable_q <= '0;
+      slot_enable_q  <= '0;
       slot_restart_q <= '0;
     end else begin
-      slot_enable_q <= {slot_enable_q[SlotDelay-2:0], slot_enable};
+      slot_enable_q  <= {slot_enable_q[SlotDelay-2:0], slot_enable};
       slot_restart_q <= {slot_restart_q[SlotDelay-2:0], slot_restart};
     end
   end
@@ -144,6 +149,48 @@ module lvt_cov_tree_seq
       .slot_enable_o(slot_enable),
       .slot_restart_o(slot_restart),
       .slot_run_o(slot_run_o)
+  );
+
+  // RECORD MISR INPUT
+  // The step follows the tree input tag, outside both units, as the controller's word
+  // count does in the block.
+  localparam int unsigned RecordDelay = 4;  // tree input, cycle 7, to the sequencer outputs
+
+  logic [RecordDelay-1:0] record_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_word_q <= '0;
+    end else begin
+      record_word_q <= {record_word_q[RecordDelay-2:0], tag_i.valid};
+    end
+  end
+
+  lvt_bist_record #(
+      .SPC(SPC),
+      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_CONDITIONS(NUM_CONDITIONS)
+  ) u_record (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .take_i(record_word_q[RecordDelay-1]),
+      .cmp_event_i(cmp_event_o),
+      .cmp_level_i(cmp_level_o),
+      .fire_i(fire),
+      .source_i(source),
+      .field_i(field),
+      .arm_state_i(arm_state_o),
+      .state_i(state_o),
+      .trigger_i(trigger_o),
+      .trig_pos_i(trig_pos_o),
+      .trig_state_i(trig_state_o),
+      .trig_source_i(trig_source_o),
+      .trig_field_i(trig_field_o),
+      .rearm_i(rearm_o),
+      .rearm_pos_i(rearm_pos_o),
+      .step_overrun_i(step_overrun_o),
+      .term_o(record_term_o),
+      .step_o(record_step_o)
   );
 
   assign tree_tag_o = tree_tag;

@@ -31,6 +31,7 @@ build() {
     "$root/rtl/lvt_bist_line.sv" \
     "$root/rtl/lvt_bist_field.sv" \
     "$root/rtl/lvt_bist_load.sv" \
+    "$root/rtl/lvt_bist_record.sv" \
     "$root/rtl/lvt_bist.sv" \
     "$tb_dir/bist_tb_pkg.sv" \
     "$tb_dir/tb_bist.sv" >"$dir/build.log" 2>&1
