@@ -1082,6 +1082,68 @@ Test configurations (TREE session)
   ``I2C_START``, ``SPI_CS_ABORT``, ``UART_FRAME_ERR``, ``CAN_STUFF_ERR``,
   ``LIN_CHECKSUM_ERR``, ``BITRATE_ERR``, ``CAN_ID``, ``I2C_ADDR``.
 
+Deterministic test configurations (TREE session)
+  The periods of a session are numbered from 0. An even period decodes its
+  words as above. An odd period ``p`` is deterministic: it takes its ``N``
+  words from the configuration generator in the same way, but each word
+  ``X`` is first replaced by ``X' = (X & A) | O``, and ``X'`` is decoded as
+  above. ``(A, O)`` is the mask pair of set ``j = (p >> 1) mod 8`` for the
+  item that the word goes to (the first, second or third word of a
+  comparator, a condition, a branch, a counter, a timer or the holdoff).
+  Each cell below gives ``A`` and then ``O`` in hexadecimal.
+
+  =====  =====================  =====================  =====================  =====================
+  Set    comparator X0          comparator X1          comparator X2          condition            
+  =====  =====================  =====================  =====================  =====================
+  0      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1  
+  1      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1  
+  2      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1  
+  3      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1  
+  4      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1  
+  5      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1  
+  6      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1  
+  7      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1  
+  =====  =====================  =====================  =====================  =====================
+
+  =====  =====================  =====================  =====================  =====================
+  Set    branch                 counter                timer                  holdoff              
+  =====  =====================  =====================  =====================  =====================
+  0      FFFF_CCF3 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000  
+  1      FFFF_DFF7 0000_0001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000  
+  2      FFFF_CFFF 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000  
+  3      FFFF_FFFF 0000_1001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000  
+  4      FFFF_CCF3 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000  
+  5      FFFF_DFF7 0000_0001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000  
+  6      FFFF_CFFF 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000  
+  7      FFFF_FFFF 0000_1001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000  
+  =====  =====================  =====================  =====================  =====================
+
+  The masks aim at the parts of the tree and the sequencer that random words
+  rarely reach:
+
+  - Sets 0 to 3 turn every comparator into an enabled mask comparator on a
+    4-bit value of a field from entries 0 to 7 of ``F``, with a mask thinned by
+    three rotations, so that most instances decide at their first bit. Every
+    condition is enabled, ORs all slots and takes both qualifiers, so the
+    conditions fire at the same and at neighbouring positions.
+  - Sets 4 to 7 turn every comparator into an enabled range comparator, with
+    the bounds in order, so that the field generator's reference values fall
+    on the bounds. The conditions OR all slots without qualifiers.
+  - Every branch is enabled. Sets 0 and 4 have condition branches without a
+    window that advance, so that a word takes several branches and words
+    over 4 branches occur. Sets 1 and 5 have condition and counter branches
+    that advance or trigger, sets 2 and 6 every kind and window with advances
+    and restarts, and sets 3 and 7 every kind and window with triggers and
+    advances.
+  - Counter limits are 1 to 4, timer and holdoff lengths ``SPC`` to
+    ``SPC + 15`` and holdoff events 1 to 4, so that limits are hit inside a
+    word and timeouts and re-arms come early. Odd sets add the high bit
+    ``H`` to every counter, timer and the holdoff (with ``X[29:24]`` below
+    32), so that the upper bits and the borrows of the wide counts toggle.
+
+  The masks are generated, with the package that holds them in the RTL, by
+  ``dv/bist_coverage/det_configs.py``.
+
 Compressors
   A MISR of width ``W`` starts at 0 and takes one input vector ``V`` per valid
   word: ``S' = (S << 1) ^ (S[W-1] ? 'h1B : 0) ^ V``, truncated to ``W`` bits
@@ -1123,6 +1185,78 @@ Compressors
                   every slot of its level at position ``p``, after the clears
                   and sets there
     ============  ==============================================================
+
+    The word that enters the MISR is ``V ^ F``, where ``F`` is the
+    observation fold of the same word (below).
+
+Observation points (TREE session)
+  The sequencer exposes, for every word of a TREE period, an observation
+  vector ``O`` that is folded into 96 bits and XORed into the record MISR
+  input: bit ``i`` of ``F`` is the XOR of the bits ``O[i + 96m]`` for every
+  ``m``. ``O`` is the concatenation below, from bit 0 upwards, with
+  ``NS = NUM_STATES``, ``NK = NUM_COUNTERS`` and ``NT = NUM_TIMERS``. All
+  values belong to the word whose sequencer result is in ``V``.
+
+  ==================  ===================  ==================================================
+  Part                Bits each            Value
+  ==================  ===================  ==================================================
+  ``STEP[i]``,        ``SPC + NS + 1``     step ``i`` of the word: ``AT`` (``SPC`` bits),
+  ``i`` 0 to 3                             then ``NEXT`` (``NS`` bits), then ``TRIG``
+  ``TAB[s][r]``,      9                    first branch of state ``s`` entered at
+  ``s`` 0 to NS-1,                         position ``r``: ``TARGET`` (3 bits), ``TRIG``,
+  ``r`` 0 to SPC-1,                        ``POS`` (4 bits), ``VALID``
+  ``r`` fastest
+  ``CNT[k]``,         25                   remaining count of counter ``k``
+  ``k`` 0 to NK-1
+  ``TIM[t]``,         40                   samples to the timeout of timer ``t``
+  ``t`` 0 to NT-1
+  ``HOLD_TIME``       40                   samples to the holdoff time floor
+  ``HOLD_EVENTS``     25                   remaining holdoff events
+  ==================  ===================  ==================================================
+
+  ``O`` has 1,497 bits in the large build and 495 in the small one.
+  ``STEP[0]`` starts at bit 0 and ``TAB[0][0]`` at bit ``4 * (SPC + NS + 1)``.
+
+  - Steps. The branches that the sequencer takes in the word, in sample
+    order and without the re-arm, are its steps 0, 1 and so on. Only the
+    branches that the word evaluates count, which is at most 4, or 3 in a
+    word that re-arms, and the branch that makes a word go over 4 is not a
+    step. For a step, ``AT`` has the one bit of the branch position,
+    ``NEXT`` the one bit of the state that it enters (state 0 for a
+    restart, no bit for a trigger) and ``TRIG`` is 1 for a trigger. A step
+    that the word does not take is all 0, and so are all steps of a word that
+    starts in HOLDOFF and does not re-arm.
+  - First-branch table. ``TAB[s][r]`` describes the first branch that state
+    ``s`` would take in this word if it were entered so that position ``r`` is
+    its first evaluated sample: counters of ``s`` count from ``r``, timers of
+    ``s`` start at ``r`` (so WITHIN holds and AFTER and TIMEOUT never do),
+    and the rules of the sequencer apply to the samples ``r`` to ``SPC - 1``
+    of the word, whatever the real state is. ``VALID`` is 1 when such a
+    branch exists. ``POS`` is its position. Among the branches of ``s`` that
+    hold at ``POS``, the one with the lowest number is taken. ``TRIG`` is 1
+    when its action is a trigger, and ``TARGET`` is its target state for an
+    advance, 0 for a restart, and for a trigger its condition (a condition
+    branch) or its counter's condition (a counter branch). An entry without
+    ``VALID`` is all 0.
+  - Counters and timers. Take a word that starts ARMED in state ``s`` and is
+    neither the first word of the period nor the word after a word over 4
+    branches. Let ``E`` be the sample at which ``s`` was entered (the one
+    after the branch position, the re-arm sample, the first sample of the
+    period, or the first sample of the word after a word over 4 branches)
+    and ``S`` the first sample of this word. For a counter bound to ``s``,
+    ``CNT[k]`` is ``max(limit - n, 0)``, where ``n`` counts the samples from
+    ``E`` to ``S - 1`` at which the counter's condition fires. For a timer
+    bound to ``s``, ``TIM[t]`` is ``(E + length - S) mod 2^40``. Every other ``CNT``
+    and ``TIM`` is 0, and so are all of them in the other words.
+  - Holdoff. When the word starts in HOLDOFF after a trigger at sample ``T``,
+    ``HOLD_TIME`` is ``(T + L - S) mod 2^40``, with ``L = SPC`` for event
+    holdoff and ``L`` the holdoff length for time holdoff. With event holdoff
+    ``HOLD_EVENTS`` is ``max(events - n, 0)``, where ``n`` counts the samples
+    from ``T + 1`` to ``S - 1`` at which the holdoff condition fires, and it
+    is 0 with time holdoff. Both are 0 in a word that starts ARMED.
+
+  The observation points only load during a session, and in normal operation
+  they change nothing that is visible.
 
 Signatures
   After the last word has been compressed, each MISR shifts its state out,
@@ -1173,8 +1307,9 @@ Unit               Inputs                                                       
                    ``qual_valid_i``, ``qual_pos_i``
 ``lvt_seq``        ``commit_i``, ``disarm_i``, ``epoch_i``, ``single_shot_i``,      11           ``tag_o``, ``trigger_o``, ``trig_pos_o``, ``trig_state_o``,
                    ``branch_cfg_i``, ``counter_cfg_i``, ``timer_cfg_i``,                         ``trig_source_o``, ``trig_field_o``, ``rearm_o``, ``rearm_pos_o``,
-                   ``holdoff_cfg_i``, ``slot_cfg_i``, ``cond_cfg_i``, ``tag_i``,                 ``arm_state_o``, ``state_o``, ``overrun_o``, ``slot_run_o[slot]``;
-                   ``fire_i``, ``source_i``, ``field_i``, ``line_tag_i``            4 (comb.)    ``slot_enable_o[slot]``, ``slot_restart_o[slot]``
+                   ``holdoff_cfg_i``, ``slot_cfg_i``, ``cond_cfg_i``, ``tag_i``,                 ``arm_state_o``, ``state_o``, ``overrun_o``, ``slot_run_o[slot]``,
+                   ``fire_i``, ``source_i``, ``field_i``, ``line_tag_i``,                        ``test_obs_o`` (the fold ``F``);
+                   ``test_i``                                                       4 (comb.)    ``slot_enable_o[slot]``, ``slot_restart_o[slot]``
 ``lvt_stamp``      ``tag_i`` and the sequencer outputs, ``commit_i``,               12           ``trigger_o``, ``record_o``, ``trig_count_o``, ``last_record_o``,
                    ``disarm_i``, ``epoch_i``                                                     ``last_valid_o``, ``rearm_ts_o``, ``rearm_valid_o``,
                                                                                                  ``single_trigger_o``
@@ -1183,8 +1318,8 @@ Unit               Inputs                                                       
 =================  ===============================================================  ===========  ==================================================================
 
 Self-test signals. ``lvt_bist`` holds the session controller, the
-generators, the configuration loader, the record MISR and the signature
-registers. The field-event register of each slot holds its own BILBO.
+generators, the configuration loader with the deterministic masks, the record
+MISR with its input word (``lvt_bist_record``) and the signature registers. The field-event register of each slot holds its own BILBO.
 
 ========================  ==============  ========================================================
 Signal                    From, to        Meaning
@@ -1213,6 +1348,8 @@ word, serial out
 test configuration        bist, top       comparators, conditions, branches, counters, timers,
                                           holdoff, selected at the tree and sequencer ports
 ``step_overrun``          seq, bist       cycle 11: the word would take more than 4 branches
+``test_obs``              seq, bist       cycle 11: observation fold ``F`` of the word (96 bits),
+                                          loaded while ``test`` is high
 ``cmp_event``,            tree, bist      cycle 8: comparator events and levels for the record MISR
 ``cmp_level``
 ``fire``, ``source``,     tree, bist      cycle 9: condition outputs for the record MISR
