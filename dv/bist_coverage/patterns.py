@@ -210,13 +210,46 @@ def high_bit(x, limit):
     return 0
 
 
-def test_configuration(lfsr):
+# DETERMINISTIC TEST CONFIGURATIONS
+# Mask pairs (A, O) of sets 0 to 7, typed from the specification's tables
+MASK_SETS = {
+    'cmp_x0': [(0xFFFF_CF73, 0x0000_C101)] * 4 + [(0xFFFF_FF7F, 0x0001_0109)] * 4,
+    'cmp_x1': [(0xFFFF_FFFF, 0)] * 8,
+    'cmp_x2': [(0xFFFF_FFFF, 0)] * 8,
+    'condition': [(0xFFFF_C3FB, 0x0000_03F1)] * 4 + [(0xFFFF_FCFB, 0x0000_00F1)] * 4,
+    'branch': [(0xFFFF_CCF3, 0x0000_0001), (0xFFFF_DFF7, 0x0000_0001),
+               (0xFFFF_CFFF, 0x0000_0001), (0xFFFF_FFFF, 0x0000_1001)] * 2,
+    'counter': [(0xFFBF_F3FF, 0), (0xDFFF_F3FF, 0x00C0_0000)] * 4,
+    'timer': [(0xFFBF_0FFF, 0), (0xDFFF_0FFF, 0x00C0_0000)] * 4,
+    'holdoff': [(0xFF93_0FFF, 0), (0xDFF3_0FFF, 0x00E0_0000)] * 4,
+}
+
+
+def word_items():
+    """The item of each configuration word, in the order the loader takes them."""
+    items = ['cmp_x0', 'cmp_x1', 'cmp_x2'] * (NUM_SLOTS * NUM_COMPARATORS)
+    items += ['condition'] * NUM_CONDITIONS + ['branch'] * (NUM_STATES * NUM_BRANCHES)
+    items += ['counter'] * NUM_COUNTERS + ['timer'] * NUM_TIMERS + ['holdoff']
+    assert len(items) == CONFIG_WORDS
+    return items
+
+
+def deterministic(words, period):
+    """An odd period replaces each word X by (X & A) | O of set (period >> 1) mod 8."""
+    if period % 2 == 0:
+        return words
+    mask_set = (period >> 1) % 8
+    return [(x & MASK_SETS[item][mask_set][0]) | MASK_SETS[item][mask_set][1]
+            for x, item in zip(words, word_items())]
+
+
+def test_configuration(lfsr, period=0):
     """Takes the configuration words of one period.
 
     Returns the port values and the comparators of each slot, which the field
     generators use as references.
     """
-    words = [lfsr.word() for _ in range(CONFIG_WORDS)]
+    words = deterministic([lfsr.word() for _ in range(CONFIG_WORDS)], period)
     take = iter(words)
 
     comparators = []
@@ -332,9 +365,9 @@ class Session:
         state = dict(idle)
         epoch = 0
         word_index = 0
-        for period_words in self.periods():
+        for period, period_words in enumerate(self.periods()):
             # Load and drain
-            loaded, references = test_configuration(configuration)
+            loaded, references = test_configuration(configuration, period)
             for _ in range(CONFIG_WORDS - 1):
                 yield dict(state), None
             yield dict(state, commit_i=1), None

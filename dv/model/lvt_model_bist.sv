@@ -88,6 +88,11 @@ class lvt_model_bist;
   localparam int unsigned LaneBits = $bits(fe_lane_t);
   localparam int unsigned MarkerBits = $bits(fe_marker_t);
   localparam int unsigned RecordWidth = 96;
+  localparam int unsigned MaskSets = 8;
+  localparam int unsigned ObservationMax = 2048;
+  localparam int unsigned TableEntryBits = 9;
+  localparam int unsigned CountBits = 25;
+  localparam int unsigned TimeBits = 40;
 
   // generator indices
   localparam int unsigned GenLine = 0;
@@ -349,6 +354,142 @@ class lvt_model_bist;
     return 0;
   endfunction
 
+  // DETERMINISTIC TEST CONFIGURATIONS
+  typedef enum int unsigned {
+    ITEM_CMP_X0,
+    ITEM_CMP_X1,
+    ITEM_CMP_X2,
+    ITEM_CONDITION,
+    ITEM_BRANCH,
+    ITEM_COUNTER,
+    ITEM_TIMER,
+    ITEM_HOLDOFF
+  } item_e;
+
+  // Mask pair (A, O) of set j for an item, typed from the specification
+  static function void mask_pair(int unsigned set, item_e item, output bit [31:0] keep,
+                                 output bit [31:0] force_on);
+    bit [31:0] cmp_keep[MaskSets] = '{
+        32'hFFFF_CF73,
+        32'hFFFF_CF73,
+        32'hFFFF_CF73,
+        32'hFFFF_CF73,
+        32'hFFFF_FF7F,
+        32'hFFFF_FF7F,
+        32'hFFFF_FF7F,
+        32'hFFFF_FF7F
+    };
+    bit [31:0] cmp_force[MaskSets] = '{
+        32'h0000_C101,
+        32'h0000_C101,
+        32'h0000_C101,
+        32'h0000_C101,
+        32'h0001_0109,
+        32'h0001_0109,
+        32'h0001_0109,
+        32'h0001_0109
+    };
+    bit [31:0] cond_keep[MaskSets] = '{
+        32'hFFFF_C3FB,
+        32'hFFFF_C3FB,
+        32'hFFFF_C3FB,
+        32'hFFFF_C3FB,
+        32'hFFFF_FCFB,
+        32'hFFFF_FCFB,
+        32'hFFFF_FCFB,
+        32'hFFFF_FCFB
+    };
+    bit [31:0] cond_force[MaskSets] = '{
+        32'h0000_03F1,
+        32'h0000_03F1,
+        32'h0000_03F1,
+        32'h0000_03F1,
+        32'h0000_00F1,
+        32'h0000_00F1,
+        32'h0000_00F1,
+        32'h0000_00F1
+    };
+    bit [31:0] branch_keep[MaskSets] = '{
+        32'hFFFF_CCF3,
+        32'hFFFF_DFF7,
+        32'hFFFF_CFFF,
+        32'hFFFF_FFFF,
+        32'hFFFF_CCF3,
+        32'hFFFF_DFF7,
+        32'hFFFF_CFFF,
+        32'hFFFF_FFFF
+    };
+    bit [31:0] branch_force[MaskSets] = '{
+        32'h0000_0001,
+        32'h0000_0001,
+        32'h0000_0001,
+        32'h0000_1001,
+        32'h0000_0001,
+        32'h0000_0001,
+        32'h0000_0001,
+        32'h0000_1001
+    };
+    bit odd;
+
+    odd = set[0];
+    keep = 32'hFFFF_FFFF;
+    force_on = '0;
+    case (item)
+      ITEM_CMP_X0: begin
+        keep = cmp_keep[set];
+        force_on = cmp_force[set];
+      end
+      ITEM_CONDITION: begin
+        keep = cond_keep[set];
+        force_on = cond_force[set];
+      end
+      ITEM_BRANCH: begin
+        keep = branch_keep[set];
+        force_on = branch_force[set];
+      end
+      ITEM_COUNTER: begin
+        keep = odd ? 32'hDFFF_F3FF : 32'hFFBF_F3FF;
+        force_on = odd ? 32'h00C0_0000 : 32'h0000_0000;
+      end
+      ITEM_TIMER: begin
+        keep = odd ? 32'hDFFF_0FFF : 32'hFFBF_0FFF;
+        force_on = odd ? 32'h00C0_0000 : 32'h0000_0000;
+      end
+      ITEM_HOLDOFF: begin
+        keep = odd ? 32'hDFF3_0FFF : 32'hFF93_0FFF;
+        force_on = odd ? 32'h00E0_0000 : 32'h0000_0000;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // item that configuration word n goes to
+  function item_e word_item(int unsigned n);
+    int unsigned first;
+    first = NumComparators * 3 * build.num_slots;
+    if (n < first) return item_e'(ITEM_CMP_X0 + n % 3);
+    first += build.num_conditions;
+    if (n < first) return ITEM_CONDITION;
+    first += NumBranches * build.num_states;
+    if (n < first) return ITEM_BRANCH;
+    first += build.num_counters;
+    if (n < first) return ITEM_COUNTER;
+    first += build.num_timers;
+    if (n < first) return ITEM_TIMER;
+    return ITEM_HOLDOFF;
+  endfunction
+
+  // An odd period replaces each word X by (X & A) | O of set (p >> 1) mod 8
+  function void mask_words(int unsigned period, ref bit [31:0] words[$]);
+    bit [31:0] keep;
+    bit [31:0] force_on;
+    if (!period[0]) return;
+    foreach (words[n]) begin
+      mask_pair((period >> 1) % MaskSets, word_item(n), keep, force_on);
+      words[n] = (words[n] & keep) | force_on;
+    end
+  endfunction
+
   // Decodes one test configuration from its generator words, in the order
   // comparators, conditions, branches, counters, timers, holdoff.
   function lvt_model_cfg decode_config(const ref bit [31:0] words[$]);
@@ -587,6 +728,153 @@ class lvt_model_bist;
     if (applied < markers.size()) open[s] = 0;
   endfunction
 
+  // OBSERVATION POINTS
+  // Values at the first sample S of the word, taken before the word runs
+  typedef struct {
+    bit [CountBits-1:0] count[MaxCounters];
+    bit [TimeBits-1:0]  timer[MaxTimers];
+    bit [TimeBits-1:0]  hold_time;
+    bit [CountBits-1:0] hold_events;
+  } word_start_t;
+
+  bit [MaxSpc-1:0] fire_map [MaxConditions];  // fire bits of the word
+  bit [MaxSpc-1:0] fire_any;
+
+  function word_start_t start_values(bit first_word, longint base);
+    word_start_t start;
+    longint remaining;
+    longint length;
+
+    foreach (start.count[k]) start.count[k] = '0;
+    foreach (start.timer[t]) start.timer[t] = '0;
+    start.hold_time   = '0;
+    start.hold_events = '0;
+
+    // counters and timers of the state, not in the first word of the period
+    // or in the word after a word over SeqSteps branches
+    if (sequencer.arm == ARM_ARMED && !first_word && !sequencer.reenter) begin
+      for (int k = 0; k < build.num_counters; k++) begin
+        if (test_cfg.counter_state[k] != sequencer.state) continue;
+        remaining = test_cfg.counter_limit[k] - sequencer.count[k];
+        start.count[k] = (remaining > 0) ? CountBits'(remaining) : '0;
+      end
+      for (int t = 0; t < build.num_timers; t++) begin
+        if (test_cfg.timer_state[t] == sequencer.state)
+          start.timer[t] = TimeBits'(sequencer.timeout[t] - base);
+      end
+    end
+
+    if (sequencer.arm == ARM_HOLDOFF) begin
+      length = test_cfg.holdoff_by_events ? longint'(build.spc) : test_cfg.holdoff_length;
+      start.hold_time = TimeBits'(sequencer.trigger_sample + length - base);
+      if (test_cfg.holdoff_by_events) begin
+        remaining = test_cfg.holdoff_events - sequencer.holdoff_count;
+        start.hold_events = (remaining > 0) ? CountBits'(remaining) : '0;
+      end
+    end
+    return start;
+  endfunction
+
+  // First branch of state s entered at position r, as {VALID, POS, TRIG,
+  // TARGET}. Timers of s start at r, so WITHIN holds and AFTER and timeouts
+  // do not.
+  function bit [TableEntryBits-1:0] first_branch(int unsigned s, int unsigned r);
+    int unsigned count[MaxCounters];
+    int unsigned index;
+    int unsigned target;
+    bit holds;
+    bit trigger;
+
+    foreach (count[k]) count[k] = 0;
+    for (int unsigned p = r; p < build.spc; p++) begin
+      // counters and branches move only where a condition fires
+      if (!fire_any[p]) continue;
+      for (int k = 0; k < build.num_counters; k++) begin
+        if (test_cfg.counter_state[k] == s && fire_map[test_cfg.counter_cond[k]][p]) count[k]++;
+      end
+      for (int b = 0; b < NumBranches; b++) begin
+        if (!test_cfg.branch_enable[s][b]) continue;
+        index = test_cfg.branch_index[s][b];
+        case (test_cfg.branch_kind[s][b])
+          BR_COND: holds = fire_map[index][p];
+          BR_COUNTER:
+          holds = test_cfg.counter_state[index] == s &&
+              fire_map[test_cfg.counter_cond[index]][p] &&
+              count[index] == test_cfg.counter_limit[index];
+          default: holds = 0;
+        endcase
+        case (test_cfg.branch_window[s][b])
+          WIN_NONE: ;
+          WIN_WITHIN: holds &= test_cfg.timer_state[test_cfg.branch_window_timer[s][b]] == s;
+          default: holds = 0;
+        endcase
+        if (!holds) continue;
+
+        trigger = test_cfg.branch_action[s][b] == ACT_TRIGGER;
+        case (test_cfg.branch_action[s][b])
+          ACT_ADVANCE: target = test_cfg.branch_target[s][b];
+          ACT_TRIGGER:
+          target = (test_cfg.branch_kind[s][b] == BR_COUNTER) ? test_cfg.counter_cond[index] :
+              index;
+          default: target = 0;
+        endcase
+        return {1'b1, PosW'(p), trigger, StateW'(target)};
+      end
+    end
+    return '0;
+  endfunction
+
+  // Fold F of the observation vector O of the word that has just run
+  function bit [RecordWidth-1:0] observation_fold(const ref word_start_t start);
+    bit [ObservationMax-1:0] vector;
+    bit [RecordWidth-1:0] fold;
+    int unsigned at;
+
+    vector = '0;
+    at = 0;
+
+    // steps
+    for (int i = 0; i < SeqSteps; i++) begin
+      if (i < sequencer.branch_steps) begin
+        vector[at+sequencer.step_pos[i]] = 1;
+        if (sequencer.step_trigger[i]) vector[at+build.spc+build.num_states] = 1;
+        else vector[at+build.spc+sequencer.step_next[i]] = 1;
+      end
+      at += build.spc + build.num_states + 1;
+    end
+
+    // first-branch table, position fastest
+    fire_any = '0;
+    for (int k = 0; k < build.num_conditions; k++) fire_any |= fire_map[k];
+    for (int s = 0; s < build.num_states; s++) begin
+      for (int r = 0; r < build.spc; r++) begin
+        if (fire_any != 0) vector[at+:TableEntryBits] = first_branch(s, r);
+        at += TableEntryBits;
+      end
+    end
+
+    // counters, timers and holdoff
+    for (int k = 0; k < build.num_counters; k++) begin
+      vector[at+:CountBits] = start.count[k];
+      at += CountBits;
+    end
+    for (int t = 0; t < build.num_timers; t++) begin
+      vector[at+:TimeBits] = start.timer[t];
+      at += TimeBits;
+    end
+    vector[at+:TimeBits] = start.hold_time;
+    at += TimeBits;
+    vector[at+:CountBits] = start.hold_events;
+    at += CountBits;
+    observation_bits = at;
+
+    fold = '0;
+    for (int unsigned i = 0; i < at; i++) fold[i%RecordWidth] ^= vector[i];
+    return fold;
+  endfunction
+
+  int unsigned observation_bits;  // length of O in the build
+
   // TREE SESSION
   function void evaluate_conditions(bit slot_events[MaxSlots], bit qual_fired[NumQualifiers]);
     bit fired[MaxSlots][NumComparators];
@@ -624,8 +912,11 @@ class lvt_model_bist;
     longint base;
     longint unsigned rearms_before;
     bit [RecordWidth-1:0] result;
+    word_start_t start;
 
-    base = longint'(word) * build.spc;
+    base  = longint'(word) * build.spc;
+    start = start_values(word == 0, base);
+    foreach (fire_map[k]) fire_map[k] = '0;
     for (int s = 0; s < build.num_slots; s++) begin
       field_word(s, field_r[s], field_q[s], lanes, markers);
       slots[s].load_field_events(lanes, markers);
@@ -657,6 +948,7 @@ class lvt_model_bist;
       else foreach (fires.fire[k]) fires.fire[k] = 0;
       fold_bit = 0;
       for (int k = 0; k < build.num_conditions; k++) begin
+        fire_map[k][p] = fires.fire[k];
         fold_bit ^= fires.fire[k];
         if (fires.fire[k]) begin
           source_fold ^= SourceW'(fires.source[k]);
@@ -705,7 +997,7 @@ class lvt_model_bist;
     result[52:47] = field_fold;
     result[68:53] = event_fold;
     result[84:69] = level_fold;
-    return result;
+    return result ^ observation_fold(start);
   endfunction
 
   function void tree_session(bit [31:0] seed, int unsigned length);
@@ -742,6 +1034,7 @@ class lvt_model_bist;
       // commit of the period's test configuration
       words.delete();
       for (int n = 0; n < config_words(); n++) words.push_back(config_generator.next());
+      mask_words(tree_periods, words);
       test_cfg = decode_config(words);
       for (int s = 0; s < build.num_slots; s++) begin
         slots[s].configure(test_cfg);

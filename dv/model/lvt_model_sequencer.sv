@@ -22,6 +22,12 @@ class lvt_model_sequencer;
   bit stopped;
   bit reenter;
 
+  // branches taken in the word, re-arm not included
+  int unsigned branch_steps;
+  int unsigned step_pos[SeqSteps];
+  int unsigned step_next[SeqSteps];  // entered state, 0 for a restart
+  bit step_trigger[SeqSteps];
+
   // status
   bit overrun;
   longint unsigned rearms;  // holdoff exits since reset, commits not counted
@@ -66,8 +72,9 @@ class lvt_model_sequencer;
   endfunction
 
   function void begin_word(longint base);
-    steps   = 0;
+    steps = 0;
     stopped = 0;
+    branch_steps = 0;
     if (reenter && arm == ARM_ARMED) enter(state, base);
     reenter = 0;
   endfunction
@@ -82,6 +89,16 @@ class lvt_model_sequencer;
     end
     steps++;
     return 1;
+  endfunction
+
+  function void note_step(longint sample, int unsigned branch);
+    step_pos[branch_steps] = int'(sample % spc);
+    step_trigger[branch_steps] = cfg.branch_action[state][branch] == ACT_TRIGGER;
+    case (cfg.branch_action[state][branch])
+      ACT_ADVANCE: step_next[branch_steps] = cfg.branch_target[state][branch];
+      default: step_next[branch_steps] = 0;
+    endcase
+    branch_steps++;
   endfunction
 
   // BRANCH CONDITIONS
@@ -161,6 +178,7 @@ class lvt_model_sequencer;
         continue;
 
       if (!take_step()) return;
+      note_step(sample, b);
       case (cfg.branch_action[state][b])
         ACT_ADVANCE: enter(cfg.branch_target[state][b], sample + 1);
         ACT_RESTART: enter(0, sample + 1);
