@@ -225,13 +225,19 @@ configuration generators feed the model's comparators, conditions and
 sequencer through a lane-level entry, each period starting as a commit of its
 decoded test configuration, and the record MISR takes the sequencer result
 and the fire, source, field, comparator event and comparator level folds of
-every word. The model counts the words that would take more than four
+every word. Odd periods decode their words through the mask pair of their set,
+typed into the model from the specification's tables. Every word's record
+input is XORed with the observation fold, which the model builds from the
+branches that its sequencer took in the word, a first-branch table computed
+from the word's fire maps for every state and entry position, and the
+counter, timer and holdoff values that its sequencer held at the first sample
+of the word. The model counts the words that would take more than four
 branches (record bit 27), the comparator events and the field generator
 instances with a reference, and the testbench prints them per session.
 
 We place a lane by the decision that made it, so lane ``i`` holds the field
-bit of the word's decision ``i``, and a UART false start takes a lane of its
-own. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
+bit of the word's decision ``i``. A UART false start is not a decision and
+takes no lane. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
 On a slot mismatch the testbench prints the signature of the other packing
 to show which one the design follows. With ``+BISECT`` it also runs shorter
 sessions of the same seed until it finds the first word whose field-event

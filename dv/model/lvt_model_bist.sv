@@ -123,10 +123,9 @@ class lvt_model_bist;
   longint unsigned slot_lanes[MaxSlots];  // used lanes of the last SLOT session
   longint unsigned slot_markers[MaxSlots];
 
-  // A word with a false start and DECISION_LANES further decisions moves its
-  // last decision to the next word, which the slot model does not do. Such
-  // lanes, and a second lane from one decision, are counted here and left
-  // out of the vector, so a signature after a nonzero count is not exact.
+  // Lanes beyond DECISION_LANES, and a second lane from one decision, are
+  // counted here and left out of the vector, so a signature after a nonzero
+  // count is not exact.
   longint unsigned unplaced_lanes;
 
   // TREE session state

@@ -307,6 +307,38 @@ module lvt_model_bist_test;
       check("holdoff without X[21]", cfg.holdoff_length == 263 && cfg.holdoff_events == 16);
     endfunction
 
+    // All-ones words in period 3 (mask set 1) of the large build, decoded
+    // by hand from the mask tables
+    function automatic void deterministic_config();
+      lvt_model_bist bist;
+      lvt_model_cfg cfg;
+      bit [31:0] words[$];
+
+      bist = new(large_build);
+      for (int n = 0; n < bist.config_words(); n++) words.push_back(32'hFFFF_FFFF);
+      bist.mask_words(2, words);
+      check("even period unmasked", words[0] == 32'hFFFF_FFFF && words[94] == 32'hFFFF_FFFF);
+      bist.mask_words(3, words);
+      cfg = bist.decode_config(words);
+      check("set 1 comparator",
+            cfg.cmp_enable[3][3] && cfg.cmp_kind[3][3] == CMP_MASK_EQ &&
+                                      cfg.cmp_field[3][3] == SPI_WORD && cfg.cmp_occ_any[3][3] &&
+                                      cfg.cmp_a[3][3] == 32'hF && cfg.cmp_b[3][3] == 32'hF &&
+                                      cfg.cmp_format[3][3]);
+      check("set 1 condition",
+            cfg.cond_enable[7] && !cfg.cond_top_and[7] && cfg.cond_slot_mask[7] == 4'hF &&
+                                   cfg.cond_qual_mask[7] == 2'b11 && !cfg.cond_slot_and[7][0]);
+      check("set 1 branch",
+            cfg.branch_enable[7][3] && cfg.branch_kind[7][3] == BR_COUNTER &&
+                                        cfg.branch_action[7][3] == ACT_TRIGGER &&
+                                        cfg.branch_window[7][3] == WIN_NONE);
+      check("set 1 counter, X[29:24] of 31 adds no H(24)", cfg.counter_limit[3] == 4);
+      check("set 1 timer with H(39)", cfg.timer_length[1] == 64'd2147483679);
+      check("set 1 holdoff",
+            cfg.holdoff_by_events && cfg.holdoff_length == 64'd2147483679 &&
+                                   cfg.holdoff_events == 4);
+    endfunction
+
     // SESSIONS
     // A session is a function of its seed and length alone, and a longer
     // session does not reproduce the signature of a shorter one.
@@ -329,6 +361,8 @@ module lvt_model_bist_test;
             bist.tree_events,
             bist.tree_overruns
             ), activity > 0 && bist.tree_events > 0);
+      check($sformatf("observation vector spc %0d: %0d bits", build.spc, bist.observation_bits),
+            bist.observation_bits == ((build.spc == 16) ? 1497 : 495));
       bist.tree_session(1, 5000);
       first = bist.sig_rec;
       bist.tree_session(1, 5000);
@@ -389,6 +423,7 @@ module lvt_model_bist_test;
       config_decoder(large_build);
       config_decoder(small_build);
       config_fields();
+      deterministic_config();
       field_signature(large_build, 32'h16da_ed51);
       field_signature(small_build, 32'h0f1c_6fdc);
       tree_sessions(large_build);
