@@ -1093,29 +1093,29 @@ Deterministic test configurations (TREE session)
   Each cell below gives ``A`` and then ``O`` in hexadecimal.
 
   =====  =====================  =====================  =====================  =====================
-  Set    comparator X0          comparator X1          comparator X2          condition            
+  Set    comparator X0          comparator X1          comparator X2          condition
   =====  =====================  =====================  =====================  =====================
-  0      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1  
-  1      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1  
-  2      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1  
-  3      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1  
-  4      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1  
-  5      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1  
-  6      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1  
-  7      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1  
+  0      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1
+  1      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1
+  2      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1
+  3      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1
+  4      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1
+  5      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1
+  6      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1
+  7      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1
   =====  =====================  =====================  =====================  =====================
 
   =====  =====================  =====================  =====================  =====================
-  Set    branch                 counter                timer                  holdoff              
+  Set    branch                 counter                timer                  holdoff
   =====  =====================  =====================  =====================  =====================
-  0      FFFF_CCF3 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000  
-  1      FFFF_DFF7 0000_0001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000  
-  2      FFFF_CFFF 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000  
-  3      FFFF_FFFF 0000_1001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000  
-  4      FFFF_CCF3 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000  
-  5      FFFF_DFF7 0000_0001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000  
-  6      FFFF_CFFF 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000  
-  7      FFFF_FFFF 0000_1001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000  
+  0      FFFF_CCF3 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000
+  1      FFFF_DFF7 0000_0001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000
+  2      FFFF_EFFF 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000
+  3      FFFF_FFFF 0000_1001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000
+  4      FFFF_CCF3 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000
+  5      FFFF_DFF7 0000_0001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000
+  6      FFFF_EFFF 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000
+  7      FFFF_FFFF 0000_1001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000
   =====  =====================  =====================  =====================  =====================
 
   The masks aim at the parts of the tree and the sequencer that random words
@@ -1216,6 +1216,11 @@ Observation points (TREE session)
 
   ``O`` has 1,497 bits in the large build and 495 in the small one.
   ``STEP[0]`` starts at bit 0 and ``TAB[0][0]`` at bit ``4 * (SPC + NS + 1)``.
+  Inside each part the fields are listed from bit 0 upwards as well: in a
+  step ``AT[p]`` is bit ``p``, ``NEXT[n]`` is bit ``SPC + n`` and ``TRIG``
+  is bit ``SPC + NS``, and in a table entry ``TARGET`` is bits 0 to 2,
+  ``TRIG`` bit 3, ``POS`` bits 4 to 7 and ``VALID`` bit 8. Wide values have
+  their least significant bit first.
 
   - Steps. The branches that the sequencer takes in the word, in sample
     order and without the re-arm, are its steps 0, 1 and so on. Only the
