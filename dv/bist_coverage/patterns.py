@@ -218,7 +218,7 @@ MASK_SETS = {
     'cmp_x2': [(0xFFFF_FFFF, 0)] * 8,
     'condition': [(0xFFFF_C3FB, 0x0000_03F1)] * 4 + [(0xFFFF_FCFB, 0x0000_00F1)] * 4,
     'branch': [(0xFFFF_CCF3, 0x0000_0001), (0xFFFF_DFF7, 0x0000_0001),
-               (0xFFFF_CFFF, 0x0000_0001), (0xFFFF_FFFF, 0x0000_1001)] * 2,
+               (0xFFFF_EFFF, 0x0000_0001), (0xFFFF_FFFF, 0x0000_1001)] * 2,
     'counter': [(0xFFBF_F3FF, 0), (0xDFFF_F3FF, 0x00C0_0000)] * 4,
     'timer': [(0xFFBF_0FFF, 0), (0xDFFF_0FFF, 0x00C0_0000)] * 4,
     'holdoff': [(0xFF93_0FFF, 0), (0xDFF3_0FFF, 0x00E0_0000)] * 4,

@@ -411,11 +411,11 @@ class lvt_model_bist;
     bit [31:0] branch_keep[MaskSets] = '{
         32'hFFFF_CCF3,
         32'hFFFF_DFF7,
-        32'hFFFF_CFFF,
+        32'hFFFF_EFFF,
         32'hFFFF_FFFF,
         32'hFFFF_CCF3,
         32'hFFFF_DFF7,
-        32'hFFFF_CFFF,
+        32'hFFFF_EFFF,
         32'hFFFF_FFFF
     };
     bit [31:0] branch_force[MaskSets] = '{
