@@ -230,8 +230,7 @@ branches (record bit 27), the comparator events and the field generator
 instances with a reference, and the testbench prints them per session.
 
 We place a lane by the decision that made it, so lane ``i`` holds the field
-bit of the word's decision ``i``, and a UART false start takes a lane of its
-own. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
+bit of the word's decision ``i``, and a UART false start takes no lane. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
 On a slot mismatch the testbench prints the signature of the other packing
 to show which one the design follows. With ``+BISECT`` it also runs shorter
 sessions of the same seed until it finds the first word whose field-event
@@ -276,6 +275,36 @@ TREE session                triggers, re-arms and comparator events over 11 peri
 SLOT session                UART, SPI, CAN and I2C slots give lanes or markers and a nonzero
                             signature, and a repeat gives the same signatures
 ==========================  ==================================================================
+
+The TREE session carries test points in ``lvt_seq`` and deterministic test
+configurations in ``lvt_bist``, specified in the Self-test section of the
+specification. Each one serves a group of stuck-at faults that random words
+leave undetected in ``lvt_tree`` and ``lvt_seq``:
+
+=========================  ==============================================  =====================================
+Test point                 Fault group it serves                           Unit check
+=========================  ==============================================  =====================================
+``STEP[0..3]``             loop lookups and the one-hot step chain, which  ``lvt_seq`` unit: fold holds outside
+                           the record only saw through the final state     a session; top-level signatures
+``TAB[s][r]``              first-branch table, counter hit compares and    top-level signatures
+                           prefix counts of states that the word does not
+                           visit
+``CNT``, ``TIM``           25-bit and 40-bit counter and timer registers,  top-level signatures
+                           their subtractors, floors and expiry compares
+``HOLD_TIME``,             holdoff registers and their subtractors         top-level signatures
+``HOLD_EVENTS``
+mask sets 0 to 3           chains of several branches and overrun,         ``lvt_bist`` unit: decoded
+                           conditions firing at the same position          configuration of odd periods
+mask sets 4 to 7           range comparators at their bounds               ``lvt_bist`` unit, as above
+odd mask sets              upper bits and borrows of counters, timers      ``lvt_bist`` unit, as above
+                           and holdoff (high bit ``H`` forced on)
+=========================  ==============================================  =====================================
+
+The ``lvt_bist`` unit test decodes every configuration word of odd periods
+with the mask table copied from the specification, and XORs a random
+observation fold into its reference record MISR input. Neither unit test
+computes the observation vector itself. Its values are checked only through
+the model's signatures at the top level.
 
 The top-level tests run in both builds. Every session is started from
 ``BIST_CTRL`` and polled through ``BIST_STATUS`` until BUSY clears, and every

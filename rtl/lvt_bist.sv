@@ -72,7 +72,8 @@ module lvt_bist
     input field_id_e trig_field_i,
     input logic rearm_i,
     input logic [PosW-1:0] rearm_pos_i,
-    input logic step_overrun_i
+    input logic step_overrun_i,
+    input logic [RecMisrW-1:0] test_obs_i  // cycle 11
 );
 
   `include "lvt_assert.svh"
@@ -297,6 +298,21 @@ module lvt_bist
     end
   end
 
+  // Odd periods take the deterministic masks, and the period number picks the set.
+  localparam int unsigned PeriodNumberW = lvt_bist_det_pkg::DetSetW + 1;
+
+  logic [PeriodNumberW-1:0] period_number_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_number_q <= '0;
+    end else if (seed_load) begin
+      period_number_q <= '0;
+    end else if (load_last) begin
+      period_number_q <= period_number_q + 1'b1;
+    end
+  end
+
   lvt_bist_load #(
       .SPC           (SPC),
       .NUM_SLOTS     (NUM_SLOTS),
@@ -310,6 +326,8 @@ module lvt_bist
       .clear_i      (state_q == BIST_START),
       .load_i       (config_step),
       .word_i       (config_gen_q),
+      .det_i        (period_number_q[0]),
+      .det_set_i    (period_number_q[PeriodNumberW-1:1]),
       .last_o       (load_last),
       .cmp_cfg_o    (cmp_cfg_o),
       .cmp_index_o  (cmp_index),
@@ -348,6 +366,7 @@ module lvt_bist
       .rearm_i       (rearm_i),
       .rearm_pos_i   (rearm_pos_i),
       .step_overrun_i(step_overrun_i),
+      .obs_i         (test_obs_i),
       .term_o        (record_term),
       .step_o        (rec_take)
   );

@@ -2,6 +2,7 @@
 module lvt_bist_load
   import lvt_pkg::*;
   import lvt_bist_pkg::*;
+  import lvt_bist_det_pkg::*;
 #(
     parameter int unsigned SPC            = 16,
     parameter int unsigned NUM_SLOTS      = 4,
@@ -18,6 +19,8 @@ module lvt_bist_load
     input logic clear_i,  // back to the first item
     input logic load_i,  // word_i goes to the next item
     input logic [GenW-1:0] word_i,
+    input logic det_i,  // deterministic period
+    input logic [DetSetW-1:0] det_set_i,
     output logic last_o,  // load_i takes the last word
     output cmp_cfg_t [NUM_SLOTS-1:0][NumComparators-1:0] cmp_cfg_o,
     output logic [NUM_SLOTS-1:0][NumComparators-1:0][ConfigIndexW-1:0] cmp_index_o,
@@ -64,7 +67,28 @@ module lvt_bist_load
   logic [      31:0] high_masked;
   logic              swap;
 
-  assign x = word_i;
+  // DETERMINISTIC MASKS
+  localparam int unsigned ItemW = $clog2(DetItems);
+  localparam logic [ItemW-1:0] ItemCondition = ItemW'(3);
+  localparam logic [ItemW-1:0] ItemBranch = ItemW'(4);
+  localparam logic [ItemW-1:0] ItemCounter = ItemW'(5);
+  localparam logic [ItemW-1:0] ItemTimer = ItemW'(6);
+  localparam logic [ItemW-1:0] ItemHoldoff = ItemW'(7);
+
+  logic [ItemW-1:0] item;
+
+  always_comb begin
+    item = ItemHoldoff;
+    for (int unsigned w = 0; w < CondBase; w++) begin
+      if (32'(index_q) == w) item = ItemW'(w % 3);
+    end
+    if (32'(index_q) >= CondBase && 32'(index_q) < BranchBase) item = ItemCondition;
+    if (32'(index_q) >= BranchBase && 32'(index_q) < CounterBase) item = ItemBranch;
+    if (32'(index_q) >= CounterBase && 32'(index_q) < TimerBase) item = ItemCounter;
+    if (32'(index_q) >= TimerBase && 32'(index_q) < HoldoffBase) item = ItemTimer;
+  end
+
+  assign x = det_i ? (word_i & DetAnd[det_set_i][item]) | DetOr[det_set_i][item] : word_i;
   assign last_o = load_i && index_q == IndexW'(NumWords - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -31,6 +31,7 @@ module lvt_bist_record
     input logic rearm_i,
     input logic [PosW-1:0] rearm_pos_i,
     input logic step_overrun_i,
+    input logic [RecMisrW-1:0] obs_i,  // observation fold of the sequencer
 
     output logic [RecMisrW-1:0] term_o,
     output logic                step_o
@@ -100,25 +101,28 @@ module lvt_bist_record
   assign cond_fold = cond_fold_q[CondFoldDelay-1];
 
   // RECORD WORD, CYCLE 11
+  logic [RecMisrW-1:0] record_v;
+
   always_comb begin
-    term_o                        = '0;
-    term_o[1:0]                   = arm_state_i;
-    term_o[4:2]                   = (arm_state_i == ARM_ARMED) ? state_i : '0;
-    term_o[5]                     = trigger_i;
-    term_o[9:6]                   = trigger_i ? trig_pos_i : '0;
-    term_o[12:10]                 = trigger_i ? trig_state_i : '0;
-    term_o[15:13]                 = trigger_i ? trig_source_i : '0;
-    term_o[21:16]                 = trigger_i ? trig_field_i : FIELD_NONE;
-    term_o[22]                    = rearm_i;
-    term_o[26:23]                 = rearm_i ? rearm_pos_i : '0;
-    term_o[27]                    = step_overrun_i;
-    term_o[RecFireLsb+:SPC]       = cond_fold.fire;
-    term_o[RecSourceLsb+:SourceW] = cond_fold.source;
-    term_o[RecFieldLsb+:FieldW]   = cond_fold.field;
-    term_o[RecEventLsb+:SPC]      = cmp_fold.cmp_event;
-    term_o[RecLevelLsb+:SPC]      = cmp_fold.cmp_level;
+    record_v                        = '0;
+    record_v[1:0]                   = arm_state_i;
+    record_v[4:2]                   = (arm_state_i == ARM_ARMED) ? state_i : '0;
+    record_v[5]                     = trigger_i;
+    record_v[9:6]                   = trigger_i ? trig_pos_i : '0;
+    record_v[12:10]                 = trigger_i ? trig_state_i : '0;
+    record_v[15:13]                 = trigger_i ? trig_source_i : '0;
+    record_v[21:16]                 = trigger_i ? trig_field_i : FIELD_NONE;
+    record_v[22]                    = rearm_i;
+    record_v[26:23]                 = rearm_i ? rearm_pos_i : '0;
+    record_v[27]                    = step_overrun_i;
+    record_v[RecFireLsb+:SPC]       = cond_fold.fire;
+    record_v[RecSourceLsb+:SourceW] = cond_fold.source;
+    record_v[RecFieldLsb+:FieldW]   = cond_fold.field;
+    record_v[RecEventLsb+:SPC]      = cmp_fold.cmp_event;
+    record_v[RecLevelLsb+:SPC]      = cmp_fold.cmp_level;
   end
 
+  assign term_o = record_v ^ obs_i;
   assign step_o = take_i;
 
   // ASSERTIONS

@@ -1,6 +1,7 @@
 // Trigger sequencer with its per-slot local controllers.
 module lvt_seq
   import lvt_pkg::*;
+  import lvt_bist_pkg::RecMisrW;
 #(
     parameter int unsigned NUM_SLOTS = 4,
     parameter int unsigned SPC = 16,
@@ -44,18 +45,16 @@ module lvt_seq
     output logic step_overrun_o,  // word at the outputs would take more than SeqSteps branches
     output logic [NUM_SLOTS-1:0] slot_enable_o,  // for the word on the bitrec input
     output logic [NUM_SLOTS-1:0] slot_restart_o,  // for the word on the bitrec input
-    output logic [NUM_SLOTS-1:0] slot_run_o  // for the word at the outputs
+    output logic [NUM_SLOTS-1:0] slot_run_o,  // for the word at the outputs
+    output logic [RecMisrW-1:0] test_obs_o  // self-test observation fold of the word at the outputs
 );
 
   `include "lvt_assert.svh"
 
   localparam int unsigned CntW = $clog2(SPC + 2);  // 0 to SPC + 1
-  localparam int unsigned EntryPosW = PosW + 1;  // entry position 0 to SPC
   localparam int unsigned TargetW = (StateW > CondW) ? StateW : CondW;
   localparam int unsigned EntryW = 1 + PosW + 1 + TargetW;
   localparam int unsigned CondSlots = 2 ** CondW;
-  localparam logic [CntW-1:0] LeftNone = CntW'(SPC + 1);
-  localparam logic [TimeW-1:0] SpcTime = TimeW'(SPC);
 
   typedef struct packed {
     logic               valid;
@@ -228,24 +227,17 @@ module lvt_seq
   logic [NUM_STATES-1:0] state_q, state_d;  // one-hot
   logic fresh_q, fresh_d;  // state entered at sample 0 of the next valid word
 
-  // The wide values are kept as a base and a small pending term, and the pending term is
-  // folded in during the next word. This keeps the 25-bit and 40-bit arithmetic off the loop.
-  logic [NUM_COUNTERS-1:0][LimitW-1:0] count_base_q, count_base_d;  // remaining = base - sub
-  logic [NUM_COUNTERS-1:0][CntW-1:0] count_sub_q, count_sub_d;
-  logic [NUM_COUNTERS-1:0][CntW-1:0] count_left_q, count_left_d;
-  logic [NUM_TIMERS-1:0][TimeW-1:0] timer_rem_q, timer_rem_d;  // samples to the timeout = rem + add
-  logic [NUM_TIMERS-1:0][EntryPosW-1:0] timer_add_q, timer_add_d;
-  logic [NUM_TIMERS-1:0] timer_passed_q, timer_passed_d;
-  logic [NUM_TIMERS-1:0] timer_here_q, timer_here_d;
-  logic [NUM_TIMERS-1:0][PosW-1:0] timer_pos_q, timer_pos_d;
-  logic [TimeW-1:0] hold_rem_q, hold_rem_d;
-  logic [PosW-1:0] hold_add_q, hold_add_d;
-  logic hold_passed_q, hold_passed_d;
-  logic hold_here_q, hold_here_d;
-  logic [PosW-1:0] hold_pos_q, hold_pos_d;
-  logic [LimitW-1:0] hold_events_q, hold_events_d;  // remaining = events - sub
-  logic [CntW-1:0] hold_sub_q, hold_sub_d;
-  logic [CntW-1:0] hold_left_q, hold_left_d;
+  // Counter, timer and holdoff registers, in lvt_seq_count
+  logic run_word;
+  logic hold_word;
+  logic [NUM_COUNTERS-1:0][CntW-1:0] count_left_q;
+  logic [NUM_TIMERS-1:0] timer_passed_q;
+  logic [NUM_TIMERS-1:0] timer_here_q;
+  logic [NUM_TIMERS-1:0][PosW-1:0] timer_pos_q;
+  logic [NUM_COUNTERS-1:0][LimitW-1:0] count_now;  // values at the start of the word
+  logic [NUM_TIMERS-1:0][TimeW-1:0] timer_now;
+  logic [TimeW-1:0] hold_now;
+  logic [LimitW-1:0] hold_events_now;
 
   logic word_ok;
   assign word_ok = tag_a_q.valid && (tag_a_q.epoch == epoch_i) && !commit_i && !disarm_i;
@@ -267,15 +259,14 @@ module lvt_seq
           table_hot[s][r].next[n] = entry.valid && !entry.trigger
               && (StateW'(entry.target) == StateW'(n));
         end
-        table_hot[s][r].trigger = entry.valid && entry.trigger;
+        table_hot[s][r].trigger   = entry.valid && entry.trigger;
         table_hot[s][r].src_index = CondW'(entry.target);
       end
     end
   end
 
   // Each lookup is one AND-OR level over the entries, selected by state and entry position.
-  function automatic step_t lookup(input logic [NUM_STATES-1:0] state,
-                                   input logic [SPC-1:0] entry);
+  function automatic step_t lookup(input logic [NUM_STATES-1:0] state, input logic [SPC-1:0] entry);
     lookup = '0;
     for (int s = 0; s < NUM_STATES; s++) begin
       for (int r = 0; r < SPC; r++) begin
@@ -316,42 +307,10 @@ module lvt_seq
       .src_index_o(first_step.src_index)
   );
 
-  // Holdoff exit
-  // With event holdoff the N-th event at q allows the exit from q + 1, and the time floor
-  // (trigger + SPC) is kept in the holdoff timer. An N-th event on the last position exits
-  // at sample 0 of the next word through hold_left_q == 0.
+  // Holdoff exit, from the holdoff registers
   logic hold_exit;
   logic [PosW-1:0] hold_exit_pos;
   logic [SPC-1:0] hold_exit_hot;
-
-  always_comb begin
-    logic event_ok;
-    logic [EntryPosW-1:0] event_pos;
-    logic event_hit;
-    logic floor_ok;
-    logic [PosW-1:0] floor_pos;
-
-    event_ok  = hold_left_q == '0;
-    event_pos = '0;
-    for (int p = 0; p < SPC - 1; p++) begin
-      event_hit = hold_fire_a_q[p] && (hold_prefix_a_q[p] == hold_left_q) && (hold_left_q != '0);
-      event_ok  = event_ok || event_hit;
-      event_pos = event_pos | (EntryPosW'(p + 1) & {EntryPosW{event_hit}});
-    end
-    floor_ok  = hold_passed_q || hold_here_q;
-    floor_pos = hold_passed_q ? '0 : hold_pos_q;
-
-    if (hold_by_events_q) begin
-      hold_exit = event_ok && floor_ok;
-      hold_exit_pos = (event_pos > EntryPosW'(floor_pos)) ? event_pos[PosW-1:0] : floor_pos;
-    end else begin
-      hold_exit = hold_here_q;
-      hold_exit_pos = hold_pos_q;
-    end
-    for (int p = 0; p < SPC; p++) begin
-      hold_exit_hot[p] = hold_exit_pos == PosW'(p);
-    end
-  end
 
   // Loop: the first step from registered values, then table lookups
   logic loop_rearm;
@@ -401,196 +360,6 @@ module lvt_seq
     assign chain_trigger[i] = chain[i].trigger;
   end
 
-  // STAGE B: SMALL VALUES FOR EVERY ENTRY OR TRIGGER POSITION
-
-  function automatic logic [CntW-1:0] saturate_left(input logic [LimitW-1:0] remaining);
-    saturate_left = (remaining > LimitW'(SPC)) ? LeftNone : CntW'(remaining);
-  endfunction
-
-  function automatic logic [LimitW-1:0] subtract_floor(input logic [LimitW-1:0] value,
-                                                       input logic [CntW-1:0] amount);
-    subtract_floor = (value > LimitW'(amount)) ? value - LimitW'(amount) : '0;
-  endfunction
-
-  // Left count of limit - amount without a wide subtractor: a limit above 2 * SPC + 1 always
-  // leaves more than SPC.
-  localparam int unsigned SmallW = CntW + 2;
-
-  function automatic logic [CntW-1:0] left_after(input logic [LimitW-1:0] limit,
-                                                 input logic [CntW-1:0] amount);
-    logic [SmallW-1:0] low_limit;
-    logic [SmallW-1:0] diff;
-    low_limit = SmallW'(limit);
-    diff = low_limit - SmallW'(amount);
-    if (limit > LimitW'(2 * SPC + 1)) begin
-      left_after = LeftNone;
-    end else if (low_limit <= SmallW'(amount)) begin
-      left_after = '0;
-    end else if (diff > SmallW'(SPC)) begin
-      left_after = LeftNone;
-    end else begin
-      left_after = CntW'(diff);
-    end
-  endfunction
-
-  logic [NUM_COUNTERS-1:0][CntW-1:0] count_total;
-  logic [NUM_COUNTERS-1:0][SPC:0][CntW-1:0] count_suffix;  // firings at and after the entry
-  logic [NUM_COUNTERS-1:0][SPC:0][CntW-1:0] count_entry_left;
-  logic [CntW-1:0] hold_total;
-  logic [SPC-1:0][CntW-1:0] hold_after;  // firings after the trigger position
-  logic [SPC-1:0][CntW-1:0] hold_trig_left;
-
-  always_comb begin
-    for (int k = 0; k < NUM_COUNTERS; k++) begin
-      count_total[k] = count_prefix_a_q[k][SPC-1];
-      for (int e = 0; e <= SPC; e++) begin
-        if (e == 0) begin
-          count_suffix[k][e] = count_total[k];
-        end else begin
-          count_suffix[k][e] = count_total[k] - count_prefix_a_q[k][e-1];
-        end
-        count_entry_left[k][e] = left_after(counter_cfg_i[k].limit, count_suffix[k][e]);
-      end
-    end
-    hold_total = hold_prefix_a_q[SPC-1];
-    for (int p = 0; p < SPC; p++) begin
-      hold_after[p] = hold_total - hold_prefix_a_q[p];
-      hold_trig_left[p] = left_after(holdoff_cfg_i.events, hold_after[p]);
-    end
-  end
-
-  // Timer and holdoff lengths less one word
-  logic [NUM_TIMERS-1:0][TimeW-1:0] timer_start;
-  logic [NUM_TIMERS-1:0][SPC:0] timer_entry_here;
-  logic [NUM_TIMERS-1:0][SPC:0][PosW-1:0] timer_entry_pos;
-  logic [TimeW-1:0] hold_start;
-  logic [SPC-1:0] hold_trig_here;
-  logic [SPC-1:0][PosW-1:0] hold_trig_pos;
-
-  always_comb begin
-    logic [EntryPosW:0] sum;
-    for (int t = 0; t < NUM_TIMERS; t++) begin
-      timer_start[t] = timer_cfg_i[t].length - SpcTime;
-      for (int e = 0; e <= SPC; e++) begin
-        sum = (EntryPosW + 1)'(timer_start[t]) + (EntryPosW + 1)'(e);
-        timer_entry_here[t][e] = (timer_start[t] < SpcTime) && (sum < (EntryPosW + 1)'(SPC));
-        timer_entry_pos[t][e] = PosW'(sum);
-      end
-    end
-    hold_start = (holdoff_cfg_i.by_events ? SpcTime : holdoff_cfg_i.length) - SpcTime;
-    for (int p = 0; p < SPC; p++) begin
-      sum = (EntryPosW + 1)'(hold_start) + (EntryPosW + 1)'(p);
-      hold_trig_here[p] = (hold_start < SpcTime) && (sum < (EntryPosW + 1)'(SPC));
-      hold_trig_pos[p] = PosW'(sum);
-    end
-  end
-
-  // Carried values, from registers only
-  logic [NUM_COUNTERS-1:0][LimitW-1:0] count_now;  // remaining at the start of the word
-  logic [NUM_COUNTERS-1:0][CntW-1:0] count_carry_left;
-  logic [NUM_TIMERS-1:0][TimeW-1:0] timer_now;  // samples from the word start to the timeout
-  logic [NUM_TIMERS-1:0] timer_carry_passed;
-  logic [NUM_TIMERS-1:0] timer_carry_here;
-  logic [NUM_TIMERS-1:0][PosW-1:0] timer_carry_pos;
-  logic [TimeW-1:0] hold_now;
-  logic hold_carry_passed;
-  logic hold_carry_here;
-  logic [PosW-1:0] hold_carry_pos;
-  logic [LimitW-1:0] hold_events_now;
-  logic [CntW-1:0] hold_carry_left;
-
-  always_comb begin
-    logic [TimeW-1:0] next_rem;
-    for (int k = 0; k < NUM_COUNTERS; k++) begin
-      count_now[k] = subtract_floor(count_base_q[k], count_sub_q[k]);
-      count_carry_left[k] = saturate_left(subtract_floor(count_now[k], count_total[k]));
-    end
-    for (int t = 0; t < NUM_TIMERS; t++) begin
-      timer_now[t] = timer_rem_q[t] + TimeW'(timer_add_q[t]);
-      next_rem = timer_now[t] - SpcTime;
-      timer_carry_passed[t] = timer_passed_q[t] || (timer_now[t] < SpcTime);
-      timer_carry_here[t] = !timer_carry_passed[t] && (next_rem < SpcTime);
-      timer_carry_pos[t] = PosW'(next_rem);
-    end
-    hold_now = hold_rem_q + TimeW'(hold_add_q);
-    next_rem = hold_now - SpcTime;
-    hold_carry_passed = hold_passed_q || (hold_now < SpcTime);
-    hold_carry_here = !hold_carry_passed && (next_rem < SpcTime);
-    hold_carry_pos = PosW'(next_rem);
-    hold_events_now = subtract_floor(hold_events_q, hold_sub_q);
-    hold_carry_left = saturate_left(subtract_floor(hold_events_now, hold_total));
-  end
-
-  // Small values at the final entry and trigger positions
-  // Every step picks the values of its own entry position beside the next lookup, and the
-  // advance flags then choose among them, latest step last. Only one mux level stays behind
-  // the last lookup.
-  typedef struct packed {
-    logic [EntryPosW-1:0]              entry_pos;
-    logic [NUM_COUNTERS-1:0][CntW-1:0] count_sub;
-    logic [NUM_COUNTERS-1:0][CntW-1:0] count_left;
-    logic [NUM_TIMERS-1:0]             timer_here;
-    logic [NUM_TIMERS-1:0][PosW-1:0]   timer_pos;
-  } entry_small_t;
-
-  typedef struct packed {
-    logic [CntW-1:0] sub;
-    logic            here;
-    logic [PosW-1:0] pos;
-    logic [CntW-1:0] left;
-  } hold_small_t;
-
-  function automatic entry_small_t pick_entry(input logic [SPC:0] hot);
-    pick_entry = '0;
-    for (int e = 0; e <= SPC; e++) begin
-      pick_entry.entry_pos = pick_entry.entry_pos | (EntryPosW'(e) & {EntryPosW{hot[e]}});
-      for (int k = 0; k < NUM_COUNTERS; k++) begin
-        pick_entry.count_sub[k] = pick_entry.count_sub[k] | (count_suffix[k][e] & {CntW{hot[e]}});
-        pick_entry.count_left[k] = pick_entry.count_left[k]
-            | (count_entry_left[k][e] & {CntW{hot[e]}});
-      end
-      for (int t = 0; t < NUM_TIMERS; t++) begin
-        pick_entry.timer_here[t] = pick_entry.timer_here[t] | (timer_entry_here[t][e] & hot[e]);
-        pick_entry.timer_pos[t] = pick_entry.timer_pos[t]
-            | (timer_entry_pos[t][e] & {PosW{hot[e]}});
-      end
-    end
-  endfunction
-
-  function automatic hold_small_t pick_hold(input logic [SPC-1:0] hot);
-    pick_hold = '0;
-    for (int p = 0; p < SPC; p++) begin
-      pick_hold.sub  = pick_hold.sub | (hold_after[p] & {CntW{hot[p]}});
-      pick_hold.here = pick_hold.here | (hold_trig_here[p] & hot[p]);
-      pick_hold.pos  = pick_hold.pos | (hold_trig_pos[p] & {PosW{hot[p]}});
-      pick_hold.left = pick_hold.left | (hold_trig_left[p] & {CntW{hot[p]}});
-    end
-  endfunction
-
-  entry_small_t [SeqSteps:0] step_entry;
-  hold_small_t [SeqSteps:0] step_hold;
-  entry_small_t entry_small;
-  hold_small_t trig_hold;
-  logic entry_based;
-
-  for (genvar i = 0; i <= SeqSteps; i++) begin : g_pick
-    assign step_entry[i] = pick_entry({chain[i].at, 1'b0});
-    assign step_hold[i]  = pick_hold(chain[i].at);
-  end
-
-  always_comb begin
-    entry_based = fresh_q || loop_rearm;
-    entry_small = pick_entry(loop_rearm ? {1'b0, hold_exit_hot} : (SPC + 1)'(1));
-    trig_hold   = '0;
-    for (int i = 0; i < SeqSteps; i++) begin
-      if (chain_advance[i]) begin
-        entry_based = 1'b1;
-        entry_small = step_entry[i];
-      end
-      trig_hold = trig_hold | (step_hold[i] & {$bits(hold_small_t) {chain_trigger[i]}});
-    end
-  end
-
   // Loop results
   logic loop_trigger;
   logic [SPC-1:0] loop_trig_at;
@@ -620,21 +389,60 @@ module lvt_seq
     end
   end
 
-  // STAGE B: STATE AND REGISTER UPDATE
-  // The late loop results only steer the last mux of each register. Counters and timers are
-  // loaded in a word that triggers as well, because holdoff ignores them and the re-arm
-  // loads them again. The holdoff registers likewise take the trigger values in every armed
-  // word.
+  // STAGE B: COUNTERS, TIMERS AND HOLDOFF
+  logic [SeqSteps:0][SPC-1:0] chain_at;
+
+  for (genvar i = 0; i <= SeqSteps; i++) begin : g_chain_at
+    assign chain_at[i] = chain[i].at;
+  end
+
+  lvt_seq_count #(
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .NUM_TIMERS(NUM_TIMERS),
+      .SPC(SPC)
+  ) u_count (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .counter_cfg_i(counter_cfg_i),
+      .timer_cfg_i(timer_cfg_i),
+      .holdoff_cfg_i(holdoff_cfg_i),
+      .count_prefix_i(count_prefix_a_q),
+      .hold_prefix_i(hold_prefix_a_q),
+      .hold_fire_i(hold_fire_a_q),
+      .hold_by_events_i(hold_by_events_q),
+      .run_word_i(run_word),
+      .hold_word_i(hold_word),
+      .fresh_i(fresh_q),
+      .rearm_i(loop_rearm),
+      .trig_pos_i(loop_trig_pos),
+      .chain_at_i(chain_at),
+      .chain_advance_i(chain_advance),
+      .chain_trigger_i(chain_trigger),
+      .count_left_o(count_left_q),
+      .timer_passed_o(timer_passed_q),
+      .timer_here_o(timer_here_q),
+      .timer_pos_o(timer_pos_q),
+      .hold_exit_o(hold_exit),
+      .hold_exit_pos_o(hold_exit_pos),
+      .hold_exit_hot_o(hold_exit_hot),
+      .count_now_o(count_now),
+      .timer_now_o(timer_now),
+      .hold_now_o(hold_now),
+      .hold_events_now_o(hold_events_now)
+  );
+
+  // STAGE B: STATE UPDATE
+  // Counters and timers are loaded in a word that triggers as well, because holdoff ignores
+  // them and the re-arm loads them again. The holdoff registers likewise take the trigger
+  // values in every armed word.
 
   localparam logic [NUM_STATES-1:0] StateZero = NUM_STATES'(1);
 
-  logic run_word;
-  logic hold_word;
   logic single_shot;
 
   assign single_shot = single_shot_i && !test_i;
 
-  assign run_word  = word_ok && (arm_q == ARM_ARMED || loop_rearm);
+  assign run_word = word_ok && (arm_q == ARM_ARMED || loop_rearm);
   assign hold_word = word_ok && (arm_q == ARM_HOLDOFF) && !loop_rearm;
 
   always_comb begin
@@ -653,77 +461,6 @@ module lvt_seq
       arm_d   = loop_trigger ? (single_shot ? ARM_DONE : ARM_HOLDOFF) : ARM_ARMED;
       state_d = loop_trigger ? StateZero : loop_state;
       fresh_d = loop_overrun;
-    end
-  end
-
-  always_comb begin
-    count_base_d = count_base_q;
-    count_sub_d = count_sub_q;
-    count_left_d = count_left_q;
-    timer_rem_d = timer_rem_q;
-    timer_add_d = timer_add_q;
-    timer_passed_d = timer_passed_q;
-    timer_here_d = timer_here_q;
-    timer_pos_d = timer_pos_q;
-
-    // Counters and timers follow the state that holds at the end of the word
-    if (run_word) begin
-      for (int k = 0; k < NUM_COUNTERS; k++) begin
-        if (entry_based) begin
-          count_base_d[k] = counter_cfg_i[k].limit;
-          count_sub_d[k]  = entry_small.count_sub[k];
-          count_left_d[k] = entry_small.count_left[k];
-        end else begin
-          count_base_d[k] = count_now[k];
-          count_sub_d[k]  = count_total[k];
-          count_left_d[k] = count_carry_left[k];
-        end
-      end
-      for (int t = 0; t < NUM_TIMERS; t++) begin
-        if (entry_based) begin
-          timer_rem_d[t] = timer_start[t];
-          timer_add_d[t] = entry_small.entry_pos;
-          timer_passed_d[t] = 1'b0;
-          timer_here_d[t] = entry_small.timer_here[t];
-          timer_pos_d[t] = entry_small.timer_pos[t];
-        end else begin
-          timer_rem_d[t] = timer_now[t] - SpcTime;
-          timer_add_d[t] = '0;
-          timer_passed_d[t] = timer_carry_passed[t];
-          timer_here_d[t] = timer_carry_here[t];
-          timer_pos_d[t] = timer_carry_pos[t];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    hold_rem_d = hold_rem_q;
-    hold_add_d = hold_add_q;
-    hold_passed_d = hold_passed_q;
-    hold_here_d = hold_here_q;
-    hold_pos_d = hold_pos_q;
-    hold_events_d = hold_events_q;
-    hold_sub_d = hold_sub_q;
-    hold_left_d = hold_left_q;
-    if (hold_word) begin
-      hold_rem_d = hold_now - SpcTime;
-      hold_add_d = '0;
-      hold_passed_d = hold_carry_passed;
-      hold_here_d = hold_carry_here;
-      hold_pos_d = hold_carry_pos;
-      hold_events_d = hold_events_now;
-      hold_sub_d = hold_total;
-      hold_left_d = hold_carry_left;
-    end else if (run_word) begin
-      hold_rem_d = hold_start;
-      hold_add_d = loop_trig_pos;
-      hold_passed_d = 1'b0;
-      hold_events_d = holdoff_cfg_i.events;
-      hold_sub_d = trig_hold.sub;
-      hold_here_d = trig_hold.here;
-      hold_pos_d = trig_hold.pos;
-      hold_left_d = trig_hold.left;
     end
   end
 
@@ -770,22 +507,6 @@ module lvt_seq
       arm_q <= ARM_DISARMED;
       state_q <= StateZero;
       fresh_q <= 1'b0;
-      count_base_q <= '0;
-      count_sub_q <= '0;
-      count_left_q <= '0;
-      timer_rem_q <= '0;
-      timer_add_q <= '0;
-      timer_passed_q <= '0;
-      timer_here_q <= '0;
-      timer_pos_q <= '0;
-      hold_rem_q <= '0;
-      hold_add_q <= '0;
-      hold_passed_q <= 1'b0;
-      hold_here_q <= 1'b0;
-      hold_pos_q <= '0;
-      hold_events_q <= '0;
-      hold_sub_q <= '0;
-      hold_left_q <= '0;
       tag_o <= '0;
       trigger_o <= 1'b0;
       trig_pos_o <= '0;
@@ -799,22 +520,6 @@ module lvt_seq
       arm_q <= arm_d;
       state_q <= state_d;
       fresh_q <= fresh_d;
-      count_base_q <= count_base_d;
-      count_sub_q <= count_sub_d;
-      count_left_q <= count_left_d;
-      timer_rem_q <= timer_rem_d;
-      timer_add_q <= timer_add_d;
-      timer_passed_q <= timer_passed_d;
-      timer_here_q <= timer_here_d;
-      timer_pos_q <= timer_pos_d;
-      hold_rem_q <= hold_rem_d;
-      hold_add_q <= hold_add_d;
-      hold_passed_q <= hold_passed_d;
-      hold_here_q <= hold_here_d;
-      hold_pos_q <= hold_pos_d;
-      hold_events_q <= hold_events_d;
-      hold_sub_q <= hold_sub_d;
-      hold_left_q <= hold_left_d;
       tag_o <= tag_a_q;
       trigger_o <= run_word && loop_trigger;
       rearm_o <= word_ok && loop_rearm;
@@ -830,6 +535,54 @@ module lvt_seq
       end
     end
   end
+
+  // SELF-TEST OBSERVATION
+  logic [SeqSteps-1:0][SPC-1:0] step_at;
+  logic [SeqSteps-1:0][NUM_STATES-1:0] step_next;
+  logic [SeqSteps-1:0] step_trigger;
+  logic [NUM_COUNTERS-1:0][StateW-1:0] counter_state;
+  logic [NUM_TIMERS-1:0][StateW-1:0] timer_state;
+
+  always_comb begin
+    for (int i = 0; i < SeqSteps; i++) begin
+      step_at[i] = chain[i].at;
+      step_next[i] = chain[i].next;
+      step_trigger[i] = chain[i].trigger;
+    end
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      counter_state[k] = counter_cfg_q[k].state;
+    end
+    for (int t = 0; t < NUM_TIMERS; t++) begin
+      timer_state[t] = timer_cfg_q[t].state;
+    end
+  end
+
+  lvt_seq_observe #(
+      .NUM_STATES(NUM_STATES),
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .NUM_TIMERS(NUM_TIMERS),
+      .SPC(SPC),
+      .FOLD_W(RecMisrW)
+  ) u_observe (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .test_i(test_i),
+      .step_at_i(step_at),
+      .step_next_i(step_next),
+      .step_trigger_i(step_trigger),
+      .table_i(table_a_q),
+      .arm_i(arm_q),
+      .fresh_i(fresh_q),
+      .state_hot_i(state_q),
+      .counter_state_i(counter_state),
+      .timer_state_i(timer_state),
+      .hold_by_events_i(hold_by_events_q),
+      .count_now_i(count_now),
+      .timer_now_i(timer_now),
+      .hold_now_i(hold_now),
+      .hold_events_now_i(hold_events_now),
+      .fold_o(test_obs_o)
+  );
 
   assign arm_state_o    = arm_q;
   assign step_overrun_o = overrun_o;
@@ -849,7 +602,8 @@ module lvt_seq
   `LVT_ASSERT(TriggerOnlyArmed, word_ok && loop_trigger |-> arm_q == ARM_ARMED || loop_rearm)
   `LVT_ASSERT(OneTriggerPerWord, $onehot0(chain_trigger))
   `LVT_ASSERT(TriggerAtOnePosition, loop_trigger |-> $onehot(loop_trig_at))
-  `LVT_ASSERT(ChainStopsAtTrigger, (chain_trigger[SeqSteps-1:0] & chain_advance[SeqSteps-1:0]) == '0)
+  `LVT_ASSERT(ChainStopsAtTrigger,
+              (chain_trigger[SeqSteps-1:0] & chain_advance[SeqSteps-1:0]) == '0)
   `LVT_ASSERT(ChainIsPrefix, (chain_taken[SeqSteps:1] & ~chain_advance[SeqSteps-1:0]) == '0)
   `LVT_ASSERT(FirstValidHasPosition, first_valid == (|first_step.at))
   `LVT_ASSERT(OverrunNeedsFullWord, loop_overrun |-> chain_advance[SeqSteps-2])

@@ -107,6 +107,7 @@ module lvt_top
   logic                                                  test_session;
   logic                                                  stamp_word;
   logic                                                  step_overrun;
+  logic [RecMisrW-1:0]                                   test_obs;
 
   // Words of a session set no ERROR bit, and STATUS shows no RUN bit from the
   // clock after START, before the session's words reach the output stage.
@@ -377,7 +378,8 @@ module lvt_top
       .step_overrun_o(step_overrun),
       .slot_enable_o(slot_enable),
       .slot_restart_o(slot_restart),
-      .slot_run_o   (slot_run)
+      .slot_run_o   (slot_run),
+      .test_obs_o   (test_obs)
   );
 
   // TIMESTAMP AND RECORD
@@ -467,7 +469,8 @@ module lvt_top
       .trig_field_i   (trig_field),
       .rearm_i        (rearm),
       .rearm_pos_i    (rearm_pos),
-      .step_overrun_i (step_overrun)
+      .step_overrun_i (step_overrun),
+      .test_obs_i     (test_obs)
   );
 
   // ASSERTIONS

@@ -1,6 +1,7 @@
 rtl/lvt_pkg.sv
 rtl/lvt_regs_pkg.sv
 rtl/lvt_bist_pkg.sv
+rtl/lvt_bist_det_pkg.sv
 +incdir+rtl
 rtl/lvt_rst_sync.sv
 rtl/lvt_glitch.sv
@@ -26,6 +27,8 @@ rtl/lvt_tree.sv
 rtl/lvt_seq_pkg.sv
 rtl/lvt_seq_table.sv
 rtl/lvt_seq_first.sv
+rtl/lvt_seq_count.sv
+rtl/lvt_seq_observe.sv
 rtl/lvt_seq_slot_ctrl.sv
 rtl/lvt_seq.sv
 rtl/lvt_stamp.sv

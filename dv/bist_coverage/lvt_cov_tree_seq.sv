@@ -64,6 +64,7 @@ module lvt_cov_tree_seq
 
 
   word_tag_t tree_tag;
+  logic [RecMisrW-1:0] test_obs;
   logic [NUM_CONDITIONS-1:0][SPC-1:0] fire;
   logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source;
   field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field;
@@ -148,7 +149,8 @@ module lvt_cov_tree_seq
       .step_overrun_o(step_overrun_o),
       .slot_enable_o(slot_enable),
       .slot_restart_o(slot_restart),
-      .slot_run_o(slot_run_o)
+      .slot_run_o(slot_run_o),
+      .test_obs_o(test_obs)
   );
 
   // RECORD MISR INPUT
@@ -189,6 +191,7 @@ module lvt_cov_tree_seq
       .rearm_i(rearm_o),
       .rearm_pos_i(rearm_pos_o),
       .step_overrun_i(step_overrun_o),
+      .obs_i(test_obs),
       .term_o(record_term_o),
       .step_o(record_step_o)
   );

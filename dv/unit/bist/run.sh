@@ -27,6 +27,7 @@ build() {
     -I"$root/rtl" --Mdir "$dir" -o tb_bist --top-module tb_bist ${params[$name]} \
     "$root/rtl/lvt_pkg.sv" \
     "$root/rtl/lvt_bist_pkg.sv" \
+    "$root/rtl/lvt_bist_det_pkg.sv" \
     "$root/rtl/lvt_fe_reg.sv" \
     "$root/rtl/lvt_bist_line.sv" \
     "$root/rtl/lvt_bist_field.sv" \

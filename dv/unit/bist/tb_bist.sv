@@ -74,6 +74,7 @@ module tb_bist
   logic rearm;
   logic [PosW-1:0] rearm_pos;
   logic step_overrun;
+  logic [RecW-1:0] test_obs;
 
   // Decoder side of the field-event registers
   word_tag_t fe_tag_in;
@@ -140,7 +141,8 @@ module tb_bist
       .trig_field_i(trig_field),
       .rearm_i(rearm),
       .rearm_pos_i(rearm_pos),
-      .step_overrun_i(step_overrun)
+      .step_overrun_i(step_overrun),
+      .test_obs_i(test_obs)
   );
 
   for (genvar s = 0; s < NS; s++) begin : g_fe
@@ -414,6 +416,22 @@ module tb_bist
   endfunction
 
   // CONFIGURATION DECODE
+  // Item of a configuration word: comparator X0 to X2, condition, branch, counter, timer, holdoff
+  function automatic int unsigned config_item(int unsigned n);
+    int unsigned first;
+    first = 3 * NS * NumComparators;
+    if (n < first) return n % 3;
+    first += NC;
+    if (n < first) return 3;
+    first += NUM_STATES * NumBranches;
+    if (n < first) return 4;
+    first += NUM_COUNTERS;
+    if (n < first) return 5;
+    first += NUM_TIMERS;
+    if (n < first) return 6;
+    return 7;
+  endfunction
+
   function automatic void check_config(bit [31:0] words[]);
     int unsigned n;
     n = 0;
@@ -639,6 +657,11 @@ module tb_bist
           foreach (words[k]) begin
             words[k] = ref_config_gen;
             ref_config_gen = lfsr_word(ref_config_gen);
+            if ((session_commits - 2) % 2 == 1) begin
+              bit [63:0] masks;
+              masks = det_masks(((session_commits - 2) / 2) % 8, config_item(k));
+              words[k] = (words[k] & masks[63:32]) | masks[31:0];
+            end
           end
           check_config(words);
         end
@@ -728,6 +751,7 @@ module tb_bist
       rearm = $urandom_range(0, 3) == 0;
       rearm_pos = PosW'($urandom);
       step_overrun = $urandom_range(0, 7) == 0;
+      test_obs = {$urandom, $urandom, $urandom};
       for (int unsigned k = 0; k < NC; k++) begin
         fire[k] = SPC'($urandom);
         for (int unsigned p = 0; p < SPC; p++) begin
@@ -804,6 +828,7 @@ module tb_bist
             v[69+p] = level_fold[p];
           end
         end
+        v ^= wide_t'(test_obs);
         ref_rec_misr = misr_step(ref_rec_misr, v, RecW);
       end
     end
@@ -841,6 +866,7 @@ module tb_bist
     rearm = 1'b0;
     rearm_pos = '0;
     step_overrun = 1'b0;
+    test_obs = '0;
     session_kind = 1'b0;
     in_session = 1'b0;
     probe_normal = 1'b0;

@@ -29,8 +29,11 @@ build() {
     --x-assign unique --x-initial unique \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -Irtl -Mdir "$dir/obj" --top-module tb_seq $(params_of "$1") \
-    rtl/lvt_pkg.sv rtl/lvt_seq_pkg.sv rtl/lvt_seq_slot_ctrl.sv rtl/lvt_seq_table.sv \
-    rtl/lvt_seq_first.sv rtl/lvt_seq.sv dv/unit/seq/seq_tb_pkg.sv dv/unit/seq/tb_seq.sv \
+    rtl/lvt_pkg.sv rtl/lvt_bist_pkg.sv rtl/lvt_seq_pkg.sv rtl/lvt_seq_slot_ctrl.sv \
+    rtl/lvt_seq_table.sv \
+    rtl/lvt_seq_first.sv rtl/lvt_seq_count.sv rtl/lvt_seq_observe.sv rtl/lvt_seq.sv \
+    dv/unit/seq/seq_tb_pkg.sv \
+    dv/unit/seq/tb_seq.sv \
     >"$dir/build.log" 2>&1
 }
 

@@ -54,6 +54,7 @@ module tb_seq;
   logic [NUM_SLOTS-1:0] slot_enable_o;
   logic [NUM_SLOTS-1:0] slot_restart_o;
   logic [NUM_SLOTS-1:0] slot_run_o;
+  logic [lvt_bist_pkg::RecMisrW-1:0] test_obs_o;
 
   always #5 clk_i = ~clk_i;
 
@@ -97,8 +98,27 @@ module tb_seq;
       .step_overrun_o(step_overrun_o),
       .slot_enable_o(slot_enable_o),
       .slot_restart_o(slot_restart_o),
-      .slot_run_o(slot_run_o)
+      .slot_run_o(slot_run_o),
+      .test_obs_o(test_obs_o)
   );
+
+  // OBSERVATION POINTS
+  // Outside a session the observation fold holds its value, so normal operation never
+  // moves it.
+  int obs_errors;
+  logic test_before;
+  logic [lvt_bist_pkg::RecMisrW-1:0] obs_before;
+
+  initial obs_errors = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !test_before && test_obs_o !== obs_before) begin
+      obs_errors++;
+      if (obs_errors <= 5) $display("observation fold moved outside a session: %h", test_obs_o);
+    end
+    test_before <= test_i;
+    obs_before  <= test_obs_o;
+  end
 
   // DRIVER, MODEL STEP AND SCOREBOARD
 
@@ -1059,10 +1079,12 @@ module tb_seq;
              checked_words, triggers_seen, rearms_seen, overruns_seen, resets_done);
     $display("model: %s", model.tallies());
     $display("slot controllers: %0d restarts, %0d mismatches", slot_restarts_seen, slot_errors);
-    if (errors == 0 && slot_errors == 0 && directed_failures == 0) $display("tb_seq PASS");
+    $display("observation fold: %0d moves outside a session", obs_errors);
+    if (errors == 0 && slot_errors == 0 && directed_failures == 0 && obs_errors == 0)
+      $display("tb_seq PASS");
     else begin
-      $display("tb_seq FAIL: %0d mismatches, %0d slot mismatches, %0d directed failures", errors,
-               slot_errors, directed_failures);
+      $display("tb_seq FAIL: %0d mismatches, %0d slot mismatches, %0d directed failures, %0d observation moves",
+               errors, slot_errors, directed_failures, obs_errors);
     end
     $finish;
   end
