@@ -331,9 +331,9 @@ bist_slot   three protocol sets committed before their sessions, covering UART, 
 bist_tree   one SLOT session, then TREE sessions of 65,536, 1, 512 and 513 words,
             one inside the first period and one inside the third, with the SLOT
             signatures read back unchanged after each of them. The full session
-            runs seed 34, the first seed with words over four branches in both
-            builds (4 in the large build and 1 in the small one by the model), and
-            the test fails when the model counts none over its sessions
+            runs seed 34, with 496 words over four branches in the large build
+            and 17 in the small one by the model, and the test fails when the
+            model counts none over its sessions
 bist_apb    reset values of every self-test register, RW fields with strobes and
             reserved bits, writes to RO and W1 registers ignored, unmapped addresses
             in the block answering ``pslverr_o``, START refused for lengths 0, 65,537

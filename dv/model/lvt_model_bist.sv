@@ -120,6 +120,10 @@ class lvt_model_bist;
   longint tree_first_overrun;  // session word of the first, -1 for none
   longint unsigned tree_references;  // field generator instances with a reference
   longint unsigned tree_events;  // comparator events
+  longint unsigned tree_fold_words;  // words with a nonzero observation fold
+  longint unsigned tree_steps;  // branches taken, re-arms not counted
+  longint unsigned tree_table_entries;  // first-branch entries with VALID
+  longint unsigned tree_held_words;  // words with a counter, timer or holdoff value
   longint unsigned slot_lanes[MaxSlots];  // used lanes of the last SLOT session
   longint unsigned slot_markers[MaxSlots];
 
@@ -828,6 +832,7 @@ class lvt_model_bist;
     bit [ObservationMax-1:0] vector;
     bit [RecordWidth-1:0] fold;
     int unsigned at;
+    int unsigned held;
 
     vector = '0;
     at = 0;
@@ -848,11 +853,13 @@ class lvt_model_bist;
     for (int s = 0; s < build.num_states; s++) begin
       for (int r = 0; r < build.spc; r++) begin
         if (fire_any != 0) vector[at+:TableEntryBits] = first_branch(s, r);
+        if (vector[at+TableEntryBits-1]) tree_table_entries++;
         at += TableEntryBits;
       end
     end
 
     // counters, timers and holdoff
+    held = at;
     for (int k = 0; k < build.num_counters; k++) begin
       vector[at+:CountBits] = start.count[k];
       at += CountBits;
@@ -866,9 +873,12 @@ class lvt_model_bist;
     vector[at+:CountBits] = start.hold_events;
     at += CountBits;
     observation_bits = at;
+    tree_steps += sequencer.branch_steps;
+    if ((vector >> held) != 0) tree_held_words++;
 
     fold = '0;
     for (int unsigned i = 0; i < at; i++) fold[i%RecordWidth] ^= vector[i];
+    if (fold != 0) tree_fold_words++;
     return fold;
   endfunction
 
@@ -1027,6 +1037,10 @@ class lvt_model_bist;
     tree_first_overrun = -1;
     tree_references = 0;
     tree_events = 0;
+    tree_fold_words = 0;
+    tree_steps = 0;
+    tree_table_entries = 0;
+    tree_held_words = 0;
 
     remaining = length;
     while (remaining > 0) begin

@@ -73,8 +73,8 @@
       $display("clock %0d: slots committed as%s", env.clock, proto_list(protos, build.num_slots));
     endtask
 
-    // Seed 34 is the first whose full TREE session has words over SeqSteps
-    // branches in both builds (4 in the large build, 1 in the small one).
+    // The full TREE session of seed 34 has words over SeqSteps branches in
+    // both builds (496 in the large build and 17 in the small one).
     localparam bit [31:0] OverrunSeed = 32'd34;
 
     function bit [31:0] draw_seed(int unsigned index);
@@ -108,9 +108,8 @@
 
     // TREE sessions, one of the full 65,536 words and others that end
     // inside a period. A SLOT session goes first, and its signatures must
-    // survive every TREE session. Words over SeqSteps branches are rare in
-    // the test configurations, so the full session takes a seed for which
-    // the model has some, and the test fails without one.
+    // survive every TREE session. The test fails when the model has no word
+    // over SeqSteps branches in its sessions.
     task bist_tree();
       int unsigned lengths[$];
       bit [31:0] seeds[$];

@@ -312,9 +312,6 @@ built yet, with its reason.
   aimed at those parts, or observation of the sequencer's internal state,
   which the specification does not define. The full fault run (about 126
   hours on one core) was not made.
-- Words that take more than 4 branches (record bit 27) are rare in a TREE
-  session: seed 1 gives none, and `bist_tree` runs seed 34, which gives 4 in
-  the large build and 1 in the small one.
 - After a CAN error the decoder needs 11 recessive decisions before the next
   start of frame, as the architecture asks. A frame that starts in the third
   intermission bit after an error frame, or at -3% after one, comes after
