@@ -1212,9 +1212,14 @@ Observation points (TREE session)
   ``t`` 0 to NT-1
   ``HOLD_TIME``       40                   samples to the holdoff time floor
   ``HOLD_EVENTS``     25                   remaining holdoff events
+  ``COND[k][p]``,     10                   condition ``k`` at position ``p``: ``FIRE``, then
+  ``k`` 0 to NC-1,                         ``SOURCE`` (3 bits), then ``FIELD`` (6 bits)
+  ``p`` 0 to SPC-1,
+  ``p`` fastest
   ==================  ===================  ==================================================
 
-  ``O`` has 1,497 bits in the large build and 495 in the small one.
+  ``O`` has 2,777 bits in the large build and 815 in the small one, with
+  ``NC = NUM_CONDITIONS``.
   ``STEP[0]`` starts at bit 0 and ``TAB[0][0]`` at bit ``4 * (SPC + NS + 1)``.
   Inside each part the fields are listed from bit 0 upwards as well: in a
   step ``AT[p]`` is bit ``p``, ``NEXT[n]`` is bit ``SPC + n`` and ``TRIG``
@@ -1259,6 +1264,9 @@ Observation points (TREE session)
     ``HOLD_EVENTS`` is ``max(events - n, 0)``, where ``n`` counts the samples
     from ``T + 1`` to ``S - 1`` at which the holdoff condition fires, and it
     is 0 with time holdoff. Both are 0 in a word that starts ARMED.
+  - Conditions. ``FIRE`` is the condition's fire bit at the position, and
+    ``SOURCE`` and ``FIELD`` are its source and field id there, as the
+    condition outputs give them (all 0 where it does not fire).
 
   The observation points only load during a session, and in normal operation
   they change nothing that is visible.
