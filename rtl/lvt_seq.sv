@@ -561,6 +561,7 @@ module lvt_seq
       .NUM_STATES(NUM_STATES),
       .NUM_COUNTERS(NUM_COUNTERS),
       .NUM_TIMERS(NUM_TIMERS),
+      .NUM_CONDITIONS(NUM_CONDITIONS),
       .SPC(SPC),
       .FOLD_W(RecMisrW)
   ) u_observe (
@@ -581,6 +582,9 @@ module lvt_seq
       .timer_now_i(timer_now),
       .hold_now_i(hold_now),
       .hold_events_now_i(hold_events_now),
+      .fire_i(fire_a_q),
+      .source_i(source_a_q),
+      .field_i(field_a_q),
       .fold_o(test_obs_o)
   );
 

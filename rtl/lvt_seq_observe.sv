@@ -5,6 +5,7 @@ module lvt_seq_observe
     parameter int unsigned NUM_STATES = 8,
     parameter int unsigned NUM_COUNTERS = 4,
     parameter int unsigned NUM_TIMERS = 2,
+    parameter int unsigned NUM_CONDITIONS = 8,
     parameter int unsigned SPC = 16,
     parameter int unsigned FOLD_W = 96,
     localparam int unsigned EntryW = 9
@@ -36,6 +37,11 @@ module lvt_seq_observe
     input logic [TimeW-1:0] hold_now_i,
     input logic [LimitW-1:0] hold_events_now_i,
 
+    // Condition outputs, cycle 10
+    input logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,
+    input logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_i,
+    input field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_i,
+
     output logic [FOLD_W-1:0] fold_o  // cycle 11
 );
 
@@ -52,7 +58,9 @@ module lvt_seq_observe
   localparam int unsigned TimerLsb = CountLsb + CountW;
   localparam int unsigned HoldTimeLsb = TimerLsb + TimersW;
   localparam int unsigned HoldEventsLsb = HoldTimeLsb + TimeW;
-  localparam int unsigned ObsW = HoldEventsLsb + LimitW;
+  localparam int unsigned CondLsb = HoldEventsLsb + LimitW;
+  localparam int unsigned CondEntryW = 1 + SourceW + FieldW;
+  localparam int unsigned ObsW = CondLsb + NUM_CONDITIONS * SPC * CondEntryW;
 
   function automatic logic [FOLD_W-1:0] fold(input logic [ObsW-1:0] vector);
     fold = '0;
@@ -112,6 +120,13 @@ module lvt_seq_observe
     rest[TimerLsb+:TimersW] = timer_seen;
     rest[HoldTimeLsb+:TimeW] = hold_time_seen;
     rest[HoldEventsLsb+:LimitW] = hold_events_seen;
+    for (int k = 0; k < NUM_CONDITIONS; k++) begin
+      for (int p = 0; p < SPC; p++) begin
+        rest[CondLsb+(k*SPC+p)*CondEntryW+:CondEntryW] = {
+          field_i[k][p], source_i[k][p], fire_i[k][p]
+        };
+      end
+    end
     steps = '0;
     steps[StepsW-1:0] = step_q;
   end
