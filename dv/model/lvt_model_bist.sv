@@ -89,10 +89,11 @@ class lvt_model_bist;
   localparam int unsigned MarkerBits = $bits(fe_marker_t);
   localparam int unsigned RecordWidth = 96;
   localparam int unsigned MaskSets = 8;
-  localparam int unsigned ObservationMax = 2048;
+  localparam int unsigned ObservationMax = 4096;
   localparam int unsigned TableEntryBits = 9;
   localparam int unsigned CountBits = 25;
   localparam int unsigned TimeBits = 40;
+  localparam int unsigned ConditionBits = 1 + SourceW + FieldW;
 
   // generator indices
   localparam int unsigned GenLine = 0;
@@ -740,8 +741,10 @@ class lvt_model_bist;
     bit [CountBits-1:0] hold_events;
   } word_start_t;
 
-  bit [MaxSpc-1:0] fire_map [MaxConditions];  // fire bits of the word
+  bit [MaxSpc-1:0] fire_map[MaxConditions];  // fire bits of the word
   bit [MaxSpc-1:0] fire_any;
+  bit [SourceW-1:0] source_map[MaxConditions][MaxSpc];  // 0 where the condition does not fire
+  bit [FieldW-1:0] field_map[MaxConditions][MaxSpc];
 
   function word_start_t start_values(bit first_word, longint base);
     word_start_t start;
@@ -833,6 +836,7 @@ class lvt_model_bist;
     bit [RecordWidth-1:0] fold;
     int unsigned at;
     int unsigned held;
+    bit held_values;
 
     vector = '0;
     at = 0;
@@ -872,9 +876,18 @@ class lvt_model_bist;
     at += TimeBits;
     vector[at+:CountBits] = start.hold_events;
     at += CountBits;
+    held_values = ((vector >> held) & ((ObservationMax'(1) << (at - held)) - 1)) != 0;
+
+    // conditions, position fastest
+    for (int k = 0; k < build.num_conditions; k++) begin
+      for (int p = 0; p < build.spc; p++) begin
+        vector[at+:ConditionBits] = {field_map[k][p], source_map[k][p], fire_map[k][p]};
+        at += ConditionBits;
+      end
+    end
     observation_bits = at;
     tree_steps += sequencer.branch_steps;
-    if ((vector >> held) != 0) tree_held_words++;
+    if (held_values) tree_held_words++;
 
     fold = '0;
     for (int unsigned i = 0; i < at; i++) fold[i%RecordWidth] ^= vector[i];
@@ -957,7 +970,9 @@ class lvt_model_bist;
       else foreach (fires.fire[k]) fires.fire[k] = 0;
       fold_bit = 0;
       for (int k = 0; k < build.num_conditions; k++) begin
-        fire_map[k][p] = fires.fire[k];
+        fire_map[k][p]   = fires.fire[k];
+        source_map[k][p] = fires.fire[k] ? SourceW'(fires.source[k]) : '0;
+        field_map[k][p]  = fires.fire[k] ? FieldW'(fires.field[k]) : '0;
         fold_bit ^= fires.fire[k];
         if (fires.fire[k]) begin
           source_fold ^= SourceW'(fires.source[k]);

@@ -362,7 +362,7 @@ module lvt_model_bist_test;
             bist.tree_overruns
             ), activity > 0 && bist.tree_events > 0);
       check($sformatf("observation vector spc %0d: %0d bits", build.spc, bist.observation_bits),
-            bist.observation_bits == ((build.spc == 16) ? 1497 : 495));
+            bist.observation_bits == ((build.spc == 16) ? 2777 : 815));
       bist.tree_session(1, 5000);
       first = bist.sig_rec;
       bist.tree_session(1, 5000);
