@@ -229,11 +229,14 @@ every word. Odd periods decode their words through the mask pair of their set,
 typed into the model from the specification's tables. Every word's record
 input is XORed with the observation fold, which the model builds from the
 branches that its sequencer took in the word, a first-branch table computed
-from the word's fire maps for every state and entry position, and the
-counter, timer and holdoff values that its sequencer held at the first sample
-of the word. The model counts the words that would take more than four
-branches (record bit 27), the comparator events and the field generator
-instances with a reference, and the testbench prints them per session.
+from the word's fire maps for every state and entry position, the counter,
+timer and holdoff values that its sequencer held at the first sample of the
+word, and every condition's fire, source and field at every position. The
+model counts the words that would take more than four
+branches (record bit 27), the comparator events, the field generator
+instances with a reference, the words with a nonzero observation fold, the
+steps, the valid first-branch entries and the words with a counter, timer or
+holdoff value, and the testbench prints them per session.
 
 We place a lane by the decision that made it, so lane ``i`` holds the field
 bit of the word's decision ``i``, and a UART false start takes no lane. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
@@ -267,8 +270,11 @@ generator words             the first four words of generators 0, 4, 8 and 9 for
                             ``dv/model/test/lvt_bist_reference.py``
 compressors                 MISR state and signature of fixed vector sequences at widths 96,
                             98 and 134, from the same script
-sizes                       field-event vector width (134, 98) and configuration words
-                            (95, 48)
+sizes                       field-event vector width (134, 98), configuration words
+                            (95, 48) and observation vector length (2,777, 815)
+masked configuration        all-ones words stay as they are in an even period, and in
+                            period 3 of the large build decode to the configuration of
+                            mask set 1 worked out by hand from the specification's tables
 field generator             4,000 words per build: lanes in their position ranges, markers on
                             the lane grid, each instance's weights in arrival order with
                             ``first`` and ``last`` where they belong, and errors and
