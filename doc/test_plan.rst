@@ -402,17 +402,20 @@ clocks into the gap before the second period, which lies inside the load
 either way. We measured ``G`` as 108 clocks in the large build and 61 in the
 small one (``N`` + 13).
 
-Wall times of single runs, measured on the shared machine while other builds
-ran (Verilator 5.052, ``-O1``):
+Wall times of single runs, measured through ``make -f dv/dv.mk run-list``
+with two jobs on the shared machine at a load average of about 20 after the
+observation fold was added (Verilator 5.052, ``-O1``). The SLOT runs did not
+change with the fold, so the load alone roughly tripled their earlier times
+(9.3 s and 2.0 s for ``bist_slot``):
 
 =================  ==============  ==============
 Run                Large           Small
 =================  ==============  ==============
-bist_slot          9.3 s           2.0 s
-bist_tree          22.6 s          5.2 s
-bist_apb           25.8 s          5.8 s
-bist_reset (SLOT)  28.0 s          14.1 s
-bist_reset (TREE)  29.6 s          13.0 s
+bist_slot          39.6 s          6.7 s
+bist_tree          94.5 s          20.8 s
+bist_apb           79.5 s          16.0 s
+bist_reset (SLOT)  45.1 s          22.2 s
+bist_reset (TREE)  50.7 s          23.8 s
 =================  ==============  ==============
 
 ``dv/model/test/run.sh`` builds and runs both model checks in 53 s on the
