@@ -95,11 +95,15 @@ reference model:
   generators, whose instances mostly copy a comparator's bound with a few
   bits flipped, and drives the tree and sequencer configuration through
   test-point multiplexers with a new weighted test configuration every 512
-  words. The sequencer runs armed, and a 96-bit record MISR takes its per-word
+  words. Every odd period masks the configuration words with one of eight
+  constant sets aimed at long branch chains, range bounds and high counter
+  bits. The sequencer runs armed, and a 96-bit record MISR takes its per-word
   result together with folds of the comparator events and levels and of the
-  condition fires, sources and field ids. The signatures are shifted into
-  registers that software reads, and they equal the model's in both builds.
-  The fault coverage is far below its target (see Known issues).
+  condition fires, sources and field ids. Observation points in `lvt_seq`
+  (the loop steps, the whole first-branch table, the counter, timer and
+  holdoff values and the condition maps) are folded into the same MISR input.
+  The signatures are shifted into registers that software reads. The fault
+  coverage is below its target (see Known issues).
 
 ## Measured results
 
@@ -117,7 +121,7 @@ synthesis figures come from `make synth-unit`.
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 each of UART, SPI, I2C, CAN and LIN | `make xcheck` |
 | Mutants | every one killed or proved equivalent | 43 of 54 rows killed, 1 proved equivalent by eqy, 2 waived, 8 lines gone (see `dv/mutants/results.md`) | `make ci`, `make mutants` |
 | 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
-| Self-test stuck-at coverage | at least 90% | 37.3% on a sample of 8,192 faults (see Self-test fault coverage) | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3 --jobs 7"` |
+| Self-test stuck-at coverage | at least 90% | 59.2% on a sample of 512 faults with the test points, before the condition maps were observed (see Known issues); 37.3% on 8,192 faults without them | `make bist-coverage BIST_COV_ARGS="--sample 512 --sample-seed 3 --jobs 2"` with the stream check off; `--sample 8192 --sample-seed 3 --jobs 7` before |
 
 `make synth-unit` times each unit alone with the large build's parameters
 (Yosys with the slang front end, IHP SG13G2 standard cells, OpenSTA without
@@ -161,6 +165,9 @@ good machine's, which ignores later cancellation in the MISR (about 2^-64)
 and aliasing in the 32-bit signature shift (about 2^-32).
 `BIST_COV_ARGS=--sample N` runs a uniform sample of N collapsed faults, and
 `--jobs J` splits them over J forked workers.
+
+The rows below were measured before the observation points and mask sets,
+and the signature and netlist figures no longer hold for the current RTL.
 
 | Measure | Value |
 | --- | --- |
@@ -302,19 +309,24 @@ built yet, with its reason.
   unit figures above add up to roughly 430,000 cells), the whole build was
   not synthesized again, and the layout target `make pnr` has not been built
   or run.
-- The self-test misses its 90% stuck-at target after two rounds of work. It
-  detects 37.3% of the single stuck-at faults of `lvt_tree` and `lvt_seq` on
-  a sample of 8,192 (`make bist-coverage`), up from 7.7%, with `lvt_tree` at
-  56.4% and `lvt_seq` at 18.4%. The sequencer's first-branch table is only
-  reached by several branches in one word, which random conditions rarely
-  give, and the wide counters, timers and magnitude comparators resist random
-  patterns. Reaching the target would need deterministic test configurations
-  aimed at those parts, or observation of the sequencer's internal state,
-  which the specification does not define. The full fault run (about 126
-  hours on one core) was not made.
-- Words that take more than 4 branches (record bit 27) are rare in a TREE
-  session: seed 1 gives none, and `bist_tree` runs seed 34, which gives 4 in
-  the large build and 1 in the small one.
+- The self-test misses its 90% stuck-at target after three rounds of work.
+  With the observation points of the steps, the first-branch table and the
+  counter, timer and holdoff values, and the deterministic mask sets, a
+  uniform sample of 512 faults (sample seed 3) gave 59.2% (95% interval
+  54.9% to 63.4%), with `lvt_seq` at 61.7% and `lvt_tree` at 56.0%. That run
+  used the `bist-coverage` flow with two local changes that are not
+  committed: the stream check was off, because `patterns.py` did not yet
+  follow the mask sets, and `faultsim.py` observed the wrapper's
+  `record_term_o`. The condition maps in the observation vector came later
+  and were not in that netlist. The comparators (`lvt_tree`) and the wide
+  adders and compares of the counters still hold most undetected faults, and
+  the comparators' internal compare state is not observed. The full fault
+  run was not made.
+- Words that take more than 4 branches (record bit 27) were rare in a TREE
+  session before the mask sets: seed 1 gave none, and `bist_tree` runs seed
+  34, which gave 4 in the large build and 1 in the small one. Mask sets 0 and
+  4 aim at such words, and their count with the mask sets has not been
+  measured.
 - After a CAN error the decoder needs 11 recessive decisions before the next
   start of frame, as the architecture asks. A frame that starts in the third
   intermission bit after an error frame, or at -3% after one, comes after
