@@ -102,7 +102,9 @@ reference model:
   condition fires, sources and field ids. Observation points in `lvt_seq`
   (the loop steps, the whole first-branch table, the counter, timer and
   holdoff values and the condition maps) are folded into the same MISR input.
-  The signatures are shifted into registers that software reads. The fault
+  The signatures are shifted into registers that software reads, and they
+  equal the model's in both builds (`bist_tree` over seeds 1, 34 and all
+  ones and lengths 1 to 65,536, and the other `bist_*` tests). The fault
   coverage is below its target (see Known issues).
 
 ## Measured results
