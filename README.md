@@ -134,22 +134,27 @@ not run again after these changes.
 | --- | --- | --- | --- | --- |
 | lvt_bitrec (one slot) | 50,742 | 528,343 | -0.026 | 0.107 |
 | lvt_slot (bit recovery, decoders, field-event register) | 56,085 | 588,172 | -0.412 | 0.107 |
-| lvt_seq | 83,055 | | 1.022 | 0.107 |
+| lvt_seq | 85,515 | 1,006,597 | 0.608 | 0.107 |
 | lvt_tree | 64,265 | 723,914 | 4.400 | 0.107 |
 | lvt_front | 21,067 | 330,535 | 8.897 | 0.107 |
 | lvt_regs | 22,083 | | 6.686 | 0.107 |
-| lvt_bist | 24,575 | 400,720 | 2.230 | 0.107 |
+| lvt_bist | 24,631 | 402,774 | 2.225 | 0.107 |
 
 The decoders inside the slot have 2.342 ns (`lvt_dec_async`) and 5.336 ns
 (`lvt_dec_sync`) of slack, and the field-event register (BILBO) 2.690 ns.
 The rows come from separate runs on the way to this version: `lvt_bitrec`
 after the last bit-recovery change, `lvt_slot` after the self-test was
-added, `lvt_seq` and `lvt_regs` after their self-test ports, `lvt_bist` and
-`lvt_tree` after the weighted TREE session and the tree folds, and
-`lvt_front` from an earlier version (the area of `lvt_seq` and `lvt_regs`
-was not noted). The worst `lvt_bist` path runs from a field generator
-register to its output port, and its worst register-to-register path has
-6.237 ns. No memory is inferred.
+added, `lvt_regs` after its self-test ports, `lvt_tree` after the weighted
+TREE session and the tree folds, `lvt_seq` and `lvt_bist` after the
+observation points and mask sets (before the condition maps were added to
+the observation), and `lvt_front` from an earlier version (the area of
+`lvt_regs` was not noted). Before the observation points `lvt_seq` had
+83,055 cells, 963,020 µm² and 1.022 ns, and `lvt_bist` 24,575 cells and
+2.230 ns, measured again in the same session. The worst `lvt_seq` path is
+the same in both (state register through the step chain to the overrun
+flag). The worst `lvt_bist` path runs from a field generator register to
+its output port, and its worst register-to-register path has 5.960 ns
+(6.237 ns before). No memory is inferred.
 
 ## Self-test fault coverage
 
@@ -324,6 +329,11 @@ built yet, with its reason.
   adders and compares of the counters still hold most undetected faults, and
   the comparators' internal compare state is not observed. The full fault
   run was not made.
+- The observation points cost `lvt_seq` 0.414 ns of setup slack (1.022 ns
+  to 0.608 ns at the slow corner, `make synth-unit`), although they were
+  meant to add nothing to the loop path. The worst path is the same step
+  chain as before, and which tap (the step registers on the chain nets, or
+  the table and condition folds) causes the loss was not isolated.
 - Words that take more than 4 branches (record bit 27) were rare in a TREE
   session before the mask sets: seed 1 gave none, and `bist_tree` runs seed
   34, which gave 4 in the large build and 1 in the small one. Mask sets 0 and
