@@ -255,13 +255,21 @@ configuration generators feed the model's comparators, conditions and
 sequencer through a lane-level entry, each period starting as a commit of its
 decoded test configuration, and the record MISR takes the sequencer result
 and the fire, source, field, comparator event and comparator level folds of
-every word. The model counts the words that would take more than four
-branches (record bit 27), the comparator events and the field generator
-instances with a reference, and the testbench prints them per session.
+every word. Odd periods decode their words through the mask pair of their set,
+typed into the model from the specification's tables. Every word's record
+input is XORed with the observation fold, which the model builds from the
+branches that its sequencer took in the word, a first-branch table computed
+from the word's fire maps for every state and entry position, the counter,
+timer and holdoff values that its sequencer held at the first sample of the
+word, and every condition's fire, source and field at every position. The
+model counts the words that would take more than four
+branches (record bit 27), the comparator events, the field generator
+instances with a reference, the words with a nonzero observation fold, the
+steps, the valid first-branch entries and the words with a counter, timer or
+holdoff value, and the testbench prints them per session.
 
 We place a lane by the decision that made it, so lane ``i`` holds the field
-bit of the word's decision ``i``, and a UART false start takes a lane of its
-own. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
+bit of the word's decision ``i``, and a UART false start takes no lane. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
 On a slot mismatch the testbench prints the signature of the other packing
 to show which one the design follows. With ``+BISECT`` it also runs shorter
 sessions of the same seed until it finds the first word whose field-event
@@ -276,6 +284,12 @@ narrows the mismatch to the first differing word of the session in the same
 way. ``+TREE_SEED=n +TREE_LENGTH=n`` makes ``bist_tree`` run that one TREE
 session after its SLOT session.
 
+With the observation fold and the deterministic configurations in the RTL, we
+ran ``bist_tree`` once for each of seeds 1, 34 and 0xFFFF_FFFF at lengths 1,
+512, 513, 4,096 and 65,536 in both builds (30 runs through
+``make -f dv/dv.mk run-list`` with a list of such lines), and every record
+signature equalled the model's. These runs are not in ``tests.list``.
+
 The model checks are:
 
 ==========================  ==================================================================
@@ -286,8 +300,11 @@ generator words             the first four words of generators 0, 4, 8 and 9 for
                             ``dv/model/test/lvt_bist_reference.py``
 compressors                 MISR state and signature of fixed vector sequences at widths 96,
                             98 and 134, from the same script
-sizes                       field-event vector width (134, 98) and configuration words
-                            (95, 48)
+sizes                       field-event vector width (134, 98), configuration words
+                            (95, 48) and observation vector length (2,777, 815)
+masked configuration        all-ones words stay as they are in an even period, and in
+                            period 3 of the large build decode to the configuration of
+                            mask set 1 worked out by hand from the specification's tables
 field generator             4,000 words per build: lanes in their position ranges, markers on
                             the lane grid, each instance's weights in arrival order with
                             ``first`` and ``last`` where they belong, and errors and
@@ -306,6 +323,36 @@ TREE session                triggers, re-arms and comparator events over 11 peri
 SLOT session                UART, SPI, CAN and I2C slots give lanes or markers and a nonzero
                             signature, and a repeat gives the same signatures
 ==========================  ==================================================================
+
+The TREE session carries test points in ``lvt_seq`` and deterministic test
+configurations in ``lvt_bist``, specified in the Self-test section of the
+specification. Each one serves a group of stuck-at faults that random words
+leave undetected in ``lvt_tree`` and ``lvt_seq``:
+
+=========================  ==============================================  =====================================
+Test point                 Fault group it serves                           Unit check
+=========================  ==============================================  =====================================
+``STEP[0..3]``             loop lookups and the one-hot step chain, which  ``lvt_seq`` unit: fold holds outside
+                           the record only saw through the final state     a session; top-level signatures
+``TAB[s][r]``              first-branch table, counter hit compares and    top-level signatures
+                           prefix counts of states that the word does not
+                           visit
+``CNT``, ``TIM``           25-bit and 40-bit counter and timer registers,  top-level signatures
+                           their subtractors, floors and expiry compares
+``HOLD_TIME``,             holdoff registers and their subtractors         top-level signatures
+``HOLD_EVENTS``
+mask sets 0 to 3           chains of several branches and overrun,         ``lvt_bist`` unit: decoded
+                           conditions firing at the same position          configuration of odd periods
+mask sets 4 to 7           range comparators at their bounds               ``lvt_bist`` unit, as above
+odd mask sets              upper bits and borrows of counters, timers      ``lvt_bist`` unit, as above
+                           and holdoff (high bit ``H`` forced on)
+=========================  ==============================================  =====================================
+
+The ``lvt_bist`` unit test decodes every configuration word of odd periods
+with the mask table copied from the specification, and XORs a random
+observation fold into its reference record MISR input. Neither unit test
+computes the observation vector itself. Its values are checked only through
+the model's signatures at the top level.
 
 The top-level tests run in both builds. Every session is started from
 ``BIST_CTRL`` and polled through ``BIST_STATUS`` until BUSY clears, and every
@@ -326,9 +373,9 @@ bist_slot   three protocol sets committed before their sessions, covering UART, 
 bist_tree   one SLOT session, then TREE sessions of 65,536, 1, 512 and 513 words,
             one inside the first period and one inside the third, with the SLOT
             signatures read back unchanged after each of them. The full session
-            runs seed 34, the first seed with words over four branches in both
-            builds (4 in the large build and 1 in the small one by the model), and
-            the test fails when the model counts none over its sessions
+            runs seed 34, with 496 words over four branches in the large build
+            and 17 in the small one by the model, and the test fails when the
+            model counts none over its sessions
 bist_apb    reset values of every self-test register, RW fields with strobes and
             reserved bits, writes to RO and W1 registers ignored, unmapped addresses
             in the block answering ``pslverr_o``, START refused for lengths 0, 65,537
@@ -385,17 +432,20 @@ clocks into the gap before the second period, which lies inside the load
 either way. We measured ``G`` as 108 clocks in the large build and 61 in the
 small one (``N`` + 13).
 
-Wall times of single runs, measured on the shared machine while other builds
-ran (Verilator 5.052, ``-O1``):
+Wall times of single runs, measured through ``make -f dv/dv.mk run-list``
+with two jobs on the shared machine at a load average of about 20 after the
+observation fold was added (Verilator 5.052, ``-O1``). The SLOT runs did not
+change with the fold, so the load alone roughly tripled their earlier times
+(9.3 s and 2.0 s for ``bist_slot``):
 
 =================  ==============  ==============
 Run                Large           Small
 =================  ==============  ==============
-bist_slot          9.3 s           2.0 s
-bist_tree          22.6 s          5.2 s
-bist_apb           25.8 s          5.8 s
-bist_reset (SLOT)  28.0 s          14.1 s
-bist_reset (TREE)  29.6 s          13.0 s
+bist_slot          39.6 s          6.7 s
+bist_tree          94.5 s          20.8 s
+bist_apb           79.5 s          16.0 s
+bist_reset (SLOT)  45.1 s          22.2 s
+bist_reset (TREE)  50.7 s          23.8 s
 =================  ==============  ==============
 
 ``dv/model/test/run.sh`` builds and runs both model checks in 53 s on the

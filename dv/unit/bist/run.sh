@@ -27,10 +27,12 @@ build() {
     -I"$root/rtl" --Mdir "$dir" -o tb_bist --top-module tb_bist ${params[$name]} \
     "$root/rtl/lvt_pkg.sv" \
     "$root/rtl/lvt_bist_pkg.sv" \
+    "$root/rtl/lvt_bist_det_pkg.sv" \
     "$root/rtl/lvt_fe_reg.sv" \
     "$root/rtl/lvt_bist_line.sv" \
     "$root/rtl/lvt_bist_field.sv" \
     "$root/rtl/lvt_bist_load.sv" \
+    "$root/rtl/lvt_bist_record.sv" \
     "$root/rtl/lvt_bist.sv" \
     "$tb_dir/bist_tb_pkg.sv" \
     "$tb_dir/tb_bist.sv" >"$dir/build.log" 2>&1

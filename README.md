@@ -95,11 +95,17 @@ reference model:
   generators, whose instances mostly copy a comparator's bound with a few
   bits flipped, and drives the tree and sequencer configuration through
   test-point multiplexers with a new weighted test configuration every 512
-  words. The sequencer runs armed, and a 96-bit record MISR takes its per-word
+  words. Every odd period masks the configuration words with one of eight
+  constant sets aimed at long branch chains, range bounds and high counter
+  bits. The sequencer runs armed, and a 96-bit record MISR takes its per-word
   result together with folds of the comparator events and levels and of the
-  condition fires, sources and field ids. The signatures are shifted into
-  registers that software reads, and they equal the model's in both builds.
-  The fault coverage is far below its target (see Known issues).
+  condition fires, sources and field ids. Observation points in `lvt_seq`
+  (the loop steps, the whole first-branch table, the counter, timer and
+  holdoff values and the condition maps) are folded into the same MISR input.
+  The signatures are shifted into registers that software reads, and they
+  equal the model's in both builds (`bist_tree` over seeds 1, 34 and all
+  ones and lengths 1 to 65,536, and the other `bist_*` tests). The fault
+  coverage is below its target (see Known issues).
 
 ## Measured results
 
@@ -117,7 +123,7 @@ synthesis figures come from `make synth-unit`.
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 each of UART, SPI, I2C, CAN and LIN | `make xcheck` |
 | Mutants | every one killed or proved equivalent | 43 of 54 rows killed, 1 proved equivalent by eqy, 2 waived, 8 lines gone (see `dv/mutants/results.md`) | `make ci`, `make mutants` |
 | 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
-| Self-test stuck-at coverage | at least 90% | 37.3% on a sample of 8,192 faults (see Self-test fault coverage) | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3 --jobs 7"` |
+| Self-test stuck-at coverage | at least 90% | 59.2% on a sample of 512 faults with the test points, before the condition maps were observed (see Known issues); 37.3% on 8,192 faults without them | `make bist-coverage BIST_COV_ARGS="--sample 512 --sample-seed 3 --jobs 2"` with the stream check off; `--sample 8192 --sample-seed 3 --jobs 7` before |
 | Formal proofs at small sizes, each bounded proof with its depth | every proof passes | 5 of 5 proofs pass, 3 unbounded and 2 bounded (depths 7 and 8), in 258 s of wall time and 171 s of CPU with 2 jobs on the shared machine at a load average of about 20 on 8 cores (see the test plan's Formal properties) | `make formal` |
 
 `make synth-unit` times each unit alone with the large build's parameters
@@ -129,22 +135,27 @@ not run again after these changes.
 | --- | --- | --- | --- | --- |
 | lvt_bitrec (one slot) | 50,742 | 528,343 | -0.026 | 0.107 |
 | lvt_slot (bit recovery, decoders, field-event register) | 56,085 | 588,172 | -0.412 | 0.107 |
-| lvt_seq | 83,055 | | 1.022 | 0.107 |
+| lvt_seq | 85,515 | 1,006,597 | 0.608 | 0.107 |
 | lvt_tree | 64,265 | 723,914 | 4.400 | 0.107 |
 | lvt_front | 21,067 | 330,535 | 8.897 | 0.107 |
 | lvt_regs | 22,083 | | 6.686 | 0.107 |
-| lvt_bist | 24,575 | 400,720 | 2.230 | 0.107 |
+| lvt_bist | 24,631 | 402,774 | 2.225 | 0.107 |
 
 The decoders inside the slot have 2.342 ns (`lvt_dec_async`) and 5.336 ns
 (`lvt_dec_sync`) of slack, and the field-event register (BILBO) 2.690 ns.
 The rows come from separate runs on the way to this version: `lvt_bitrec`
 after the last bit-recovery change, `lvt_slot` after the self-test was
-added, `lvt_seq` and `lvt_regs` after their self-test ports, `lvt_bist` and
-`lvt_tree` after the weighted TREE session and the tree folds, and
-`lvt_front` from an earlier version (the area of `lvt_seq` and `lvt_regs`
-was not noted). The worst `lvt_bist` path runs from a field generator
-register to its output port, and its worst register-to-register path has
-6.237 ns. No memory is inferred.
+added, `lvt_regs` after its self-test ports, `lvt_tree` after the weighted
+TREE session and the tree folds, `lvt_seq` and `lvt_bist` after the
+observation points and mask sets (before the condition maps were added to
+the observation), and `lvt_front` from an earlier version (the area of
+`lvt_regs` was not noted). Before the observation points `lvt_seq` had
+83,055 cells, 963,020 µm² and 1.022 ns, and `lvt_bist` 24,575 cells and
+2.230 ns, measured again in the same session. The worst `lvt_seq` path is
+the same in both (state register through the step chain to the overrun
+flag). The worst `lvt_bist` path runs from a field generator register to
+its output port, and its worst register-to-register path has 5.960 ns
+(6.237 ns before). No memory is inferred.
 
 ## Self-test fault coverage
 
@@ -162,6 +173,9 @@ good machine's, which ignores later cancellation in the MISR (about 2^-64)
 and aliasing in the 32-bit signature shift (about 2^-32).
 `BIST_COV_ARGS=--sample N` runs a uniform sample of N collapsed faults, and
 `--jobs J` splits them over J forked workers.
+
+The rows below were measured before the observation points and mask sets,
+and the signature and netlist figures no longer hold for the current RTL.
 
 | Measure | Value |
 | --- | --- |
@@ -305,19 +319,24 @@ built yet, with its reason.
   unit figures above add up to roughly 430,000 cells), the whole build was
   not synthesized again, and the layout target `make pnr` has not been built
   or run.
-- The self-test misses its 90% stuck-at target after two rounds of work. It
-  detects 37.3% of the single stuck-at faults of `lvt_tree` and `lvt_seq` on
-  a sample of 8,192 (`make bist-coverage`), up from 7.7%, with `lvt_tree` at
-  56.4% and `lvt_seq` at 18.4%. The sequencer's first-branch table is only
-  reached by several branches in one word, which random conditions rarely
-  give, and the wide counters, timers and magnitude comparators resist random
-  patterns. Reaching the target would need deterministic test configurations
-  aimed at those parts, or observation of the sequencer's internal state,
-  which the specification does not define. The full fault run (about 126
-  hours on one core) was not made.
-- Words that take more than 4 branches (record bit 27) are rare in a TREE
-  session: seed 1 gives none, and `bist_tree` runs seed 34, which gives 4 in
-  the large build and 1 in the small one.
+- The self-test misses its 90% stuck-at target after three rounds of work.
+  With the observation points of the steps, the first-branch table and the
+  counter, timer and holdoff values, and the deterministic mask sets, a
+  uniform sample of 512 faults (sample seed 3) gave 59.2% (95% interval
+  54.9% to 63.4%), with `lvt_seq` at 61.7% and `lvt_tree` at 56.0%. That run
+  used the `bist-coverage` flow with two local changes that are not
+  committed: the stream check was off, because `patterns.py` did not yet
+  follow the mask sets, and `faultsim.py` observed the wrapper's
+  `record_term_o`. The condition maps in the observation vector came later
+  and were not in that netlist. The comparators (`lvt_tree`) and the wide
+  adders and compares of the counters still hold most undetected faults, and
+  the comparators' internal compare state is not observed. The full fault
+  run was not made.
+- The observation points cost `lvt_seq` 0.414 ns of setup slack (1.022 ns
+  to 0.608 ns at the slow corner, `make synth-unit`), although they were
+  meant to add nothing to the loop path. The worst path is the same step
+  chain as before, and which tap (the step registers on the chain nets, or
+  the table and condition folds) causes the loss was not isolated.
 - After a CAN error the decoder needs 11 recessive decisions before the next
   start of frame, as the architecture asks. A frame that starts in the third
   intermission bit after an error frame, or at -3% after one, comes after
