@@ -2,6 +2,7 @@
 
 import argparse
 import math
+import os
 import random
 import re
 import sys
@@ -148,6 +149,242 @@ def simulate(table, val, pi_locs, pi_state, change_start, change_pi, change_valu
         for k in range(ff_in.shape[0]):
             for w in range(nwords):
                 val[ff_in[k], w] = val[ff_out[k], w]
+
+
+# EVENT-DRIVEN KERNEL
+@numba.njit(cache=True)
+def good_values(kind, out_loc, in_a, in_b, in_s, pi_locs, change_start, change_pi,
+                change_value, ff_q, ff_d, loc_count, clocks):
+    """Every location of the good machine at every clock, 64 clocks to a word."""
+    good = np.zeros(((clocks + 63) // 64, loc_count), dtype=np.uint64)
+    val = np.zeros(loc_count, dtype=np.uint8)
+    state = np.zeros(ff_q.shape[0], dtype=np.uint8)
+    for t in range(clocks):
+        for k in range(change_start[t], change_start[t + 1]):
+            val[pi_locs[change_pi[k]]] = change_value[k]
+        for r in range(kind.shape[0]):
+            op = kind[r]
+            a = val[in_a[r]]
+            b = val[in_b[r]]
+            if op == OP_BUF1:
+                v = a
+            elif op == OP_INV1:
+                v = 1 - a
+            elif op == OP_AND2:
+                v = a & b
+            elif op == OP_NAND2:
+                v = 1 - (a & b)
+            elif op == OP_OR2:
+                v = a | b
+            elif op == OP_NOR2:
+                v = 1 - (a | b)
+            elif op == OP_XOR2:
+                v = a ^ b
+            elif op == OP_XNOR2:
+                v = 1 - (a ^ b)
+            elif op == OP_MUX21:
+                v = b if val[in_s[r]] else a
+            else:
+                raise ValueError('unknown primitive')
+            val[out_loc[r]] = v
+        row = good[t >> 6]
+        bit = np.uint64(1) << np.uint64(t & 63)
+        for loc in range(loc_count):
+            if val[loc]:
+                row[loc] |= bit
+        for k in range(ff_q.shape[0]):
+            state[k] = val[ff_d[k]]
+        for k in range(ff_q.shape[0]):
+            val[ff_q[k]] = state[k]
+    return good
+
+
+@numba.njit(cache=True, inline='always')
+def _push(r, level_of, level_start, bucket, bucket_count, scheduled):
+    if scheduled[r] == 0:
+        scheduled[r] = 1
+        lv = level_of[r]
+        bucket[level_start[lv] + bucket_count[lv]] = r
+        bucket_count[lv] += 1
+        return lv
+    return -1
+
+
+@numba.njit(cache=True)
+def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, level_start,
+              fan_start, fan_rows, cap_start, cap_flops, obs_start, obs_terms, ff_q, ff_d,
+              slot_of, and_mask, or_mask, site_rows, site_flops, flop_slot,
+              state_flop, state_diff, nstate, sample, t_kind, t_xor, t_gate, t_gate_n,
+              t_good, alive, detected_at, diff, scheduled, bucket, bucket_count, touched,
+              cap_list, term_dirty, dirty_list, new_flop, new_diff):
+    """Runs 64 faulty machines from first to last as differences from the good machine.
+
+    Only gates with a differing input are evaluated, in level order. Returns the number of
+    flip-flops left with a difference (in state_flop and state_diff) and the live faults.
+    """
+    zero = np.uint64(0)
+    one = np.uint64(1)
+    levels = level_start.shape[0] - 1
+    for t in range(first, last):
+        if alive == zero:
+            break
+        row = good[t >> 6]
+        shift = np.uint64(t & 63)
+        count = 0
+        ncap = 0
+        ndirty = 0
+        low = levels
+        high = -1
+
+        # Flip-flop differences and fault sites
+        for k in range(nstate):
+            loc = ff_q[state_flop[k]]
+            diff[loc] = state_diff[k]
+            touched[count] = loc
+            count += 1
+            for e in range(fan_start[loc], fan_start[loc + 1]):
+                lv = _push(fan_rows[e], level_of, level_start, bucket, bucket_count, scheduled)
+                if lv >= 0:
+                    low = min(low, lv)
+                    high = max(high, lv)
+        for k in range(site_rows.shape[0]):
+            lv = _push(site_rows[k], level_of, level_start, bucket, bucket_count, scheduled)
+            if lv >= 0:
+                low = min(low, lv)
+                high = max(high, lv)
+
+        # Gates in level order
+        lv = low
+        while lv <= high:
+            base = level_start[lv]
+            for i in range(bucket_count[lv]):
+                r = bucket[base + i]
+                scheduled[r] = 0
+                op = kind[r]
+                x = in_a[r]
+                a = (zero - ((row[x] >> shift) & one)) ^ diff[x]
+                p = slot_of[4 * r]
+                if p >= 0:
+                    a = (a & and_mask[p]) | or_mask[p]
+                if op == OP_BUF1:
+                    v = a
+                elif op == OP_INV1:
+                    v = ~a
+                else:
+                    x = in_b[r]
+                    b = (zero - ((row[x] >> shift) & one)) ^ diff[x]
+                    p = slot_of[4 * r + 1]
+                    if p >= 0:
+                        b = (b & and_mask[p]) | or_mask[p]
+                    if op == OP_AND2:
+                        v = a & b
+                    elif op == OP_OR2:
+                        v = a | b
+                    elif op == OP_XOR2:
+                        v = a ^ b
+                    elif op == OP_MUX21:
+                        x = in_s[r]
+                        s = (zero - ((row[x] >> shift) & one)) ^ diff[x]
+                        p = slot_of[4 * r + 2]
+                        if p >= 0:
+                            s = (s & and_mask[p]) | or_mask[p]
+                        v = (a & ~s) | (b & s)
+                    elif op == OP_NAND2:
+                        v = ~(a & b)
+                    elif op == OP_NOR2:
+                        v = ~(a | b)
+                    elif op == OP_XNOR2:
+                        v = ~(a ^ b)
+                    else:
+                        raise ValueError('unknown primitive')
+                p = slot_of[4 * r + 3]
+                if p >= 0:
+                    v = (v & and_mask[p]) | or_mask[p]
+                o = out_loc[r]
+                d = v ^ (zero - ((row[o] >> shift) & one))
+                if d != zero:
+                    diff[o] = d
+                    touched[count] = o
+                    count += 1
+                    for e in range(fan_start[o], fan_start[o + 1]):
+                        nl = _push(fan_rows[e], level_of, level_start, bucket, bucket_count,
+                                   scheduled)
+                        if nl > high:
+                            high = nl
+                    if cap_start[o] != cap_start[o + 1]:
+                        cap_list[ncap] = o
+                        ncap += 1
+                    for e in range(obs_start[o], obs_start[o + 1]):
+                        j = obs_terms[e]
+                        if term_dirty[j] == 0:
+                            term_dirty[j] = 1
+                            dirty_list[ndirty] = j
+                            ndirty += 1
+            bucket_count[lv] = 0
+            lv += 1
+
+        # Signature inputs of the terms that saw a difference
+        if ndirty > 0:
+            found = zero
+            for n in range(ndirty):
+                j = dirty_list[n]
+                term_dirty[j] = 0
+                if (t_kind[j] & sample[t]) == 0:
+                    continue
+                acc = zero
+                for m in range(t_xor.shape[1]):
+                    x = t_xor[j, m]
+                    if x < 0:
+                        break
+                    acc ^= (zero - ((row[x] >> shift) & one)) ^ diff[x]
+                x = t_gate[j]
+                if x >= 0:
+                    acc &= (zero - ((row[x] >> shift) & one)) ^ diff[x]
+                x = t_gate_n[j]
+                if x >= 0:
+                    acc &= ~((zero - ((row[x] >> shift) & one)) ^ diff[x])
+                found |= acc ^ (zero - np.uint64(t_good[t, j]))
+            found &= alive
+            if found != zero:
+                for bit in range(64):
+                    if (found >> np.uint64(bit)) & one:
+                        detected_at[bit] = t
+                alive &= ~found
+                for p in range(and_mask.shape[0]):
+                    and_mask[p] |= found
+                    or_mask[p] &= ~found
+
+        # Clock edge
+        nnew = 0
+        for n in range(ncap):
+            loc = cap_list[n]
+            d = diff[loc] & alive
+            if d == zero:
+                continue
+            for e in range(cap_start[loc], cap_start[loc + 1]):
+                f = cap_flops[e]
+                if flop_slot[f] < 0:
+                    new_flop[nnew] = f
+                    new_diff[nnew] = d
+                    nnew += 1
+        for k in range(site_flops.shape[0]):
+            f = site_flops[k]
+            loc = ff_d[f]
+            g = zero - ((row[loc] >> shift) & one)
+            p = flop_slot[f]
+            v = ((g ^ diff[loc]) & and_mask[p]) | or_mask[p]
+            d = (v ^ g) & alive
+            if d != zero:
+                new_flop[nnew] = f
+                new_diff[nnew] = d
+                nnew += 1
+        for n in range(count):
+            diff[touched[n]] = zero
+        for n in range(nnew):
+            state_flop[n] = new_flop[n]
+            state_diff[n] = new_diff[n]
+        nstate = nnew
+    return nstate, alive
 
 
 # NETLIST
@@ -390,6 +627,55 @@ class Netlist:
             if match:
                 path.append(match.group(1))
         return '.'.join(path) if path else '?'
+
+    def net(self, line_index):
+        """Name of the netlist wire that carries the line."""
+        line = self.circuit.lines[line_index]
+        if line.driver.kind == '__fork__':
+            return line.driver.name
+        if line.reader.kind == '__fork__':
+            return line.reader.name
+        return line.driver.name
+
+    def cells(self, line_index):
+        line = self.circuit.lines[line_index]
+        found = []
+        if line.driver.kind not in ('__fork__', 'input'):
+            found.append(line.driver)
+        if line.reader.kind == '__fork__':
+            found += [node for node, _, _ in self.terminals(line)]
+        elif line.reader.kind != 'output':
+            found.append(line.reader)
+        return found
+
+    def unit(self, line_index):
+        """lvt_tree or lvt_seq, from the cells on either end of the line."""
+        names = set()
+        for node in self.cells(line_index):
+            match = UNIT_NAME.search(node.name)
+            if match:
+                names.add('lvt_' + match.group(2))
+        if len(names) == 1:
+            return names.pop()
+        return '+'.join(sorted(names)) if names else '?'
+
+    def signal(self, line_index):
+        """RTL signal behind a wire: the wire itself, or the first named wire after it."""
+        line = self.circuit.lines[line_index]
+        for _ in range(12):
+            name = self.net(line.index)
+            if '$' not in name.rsplit('.', 1)[-1]:
+                return re.sub(r'\[\d+\]', '', name.lstrip('\\').replace('$flatten\\', ''))
+            if line.reader.kind == '__fork__':
+                outs = [out for out in line.reader.outs if out is not None]
+                if not outs:
+                    break
+                line = outs[0]
+            node = line.reader
+            if node.kind in ('output', '__fork__') or not node.outs or node.outs[0] is None:
+                break
+            line = node.outs[0]
+        return 'unnamed ' + re.sub(r'\$\d+', '', self.net(line_index))
 
     def describe(self, line_index, value):
         line = self.circuit.lines[line_index]
@@ -642,6 +928,382 @@ def cross_check(netlist, pi_locs, pi_rows, faults):
     return mismatches
 
 
+# EVENT-DRIVEN FAULT SIMULATION
+class EventModel:
+    """Netlist in level order with a storage location per line and the good machine stored."""
+
+    def __init__(self, netlist, stimulus, runner):
+        started = time.time()
+        circuit = netlist.circuit
+        model = sim.SimOps(circuit, strip_forks=True, c_reuse=False)
+        self.netlist = netlist
+        self.runner = runner
+        ops = np.asarray(model.ops[:, :5], dtype=np.int64)
+        locs = model.c_locs.astype(np.int64)
+        self.loc_count = int(model.c_len)
+        self.kind = np.ascontiguousarray(ops[:, 0], dtype=np.int32)
+        self.out_loc = np.ascontiguousarray(locs[ops[:, 1]], dtype=np.int32)
+        self.in_a = np.ascontiguousarray(locs[ops[:, 2]], dtype=np.int32)
+        self.in_b = np.ascontiguousarray(locs[ops[:, 3]], dtype=np.int32)
+        self.in_s = np.ascontiguousarray(locs[ops[:, 4]], dtype=np.int32)
+        self.row_of = {int(out): row for row, out in enumerate(ops[:, 1])}
+        rows = len(ops)
+        if np.any(self.out_loc < 0) or len(np.unique(self.out_loc)) != rows:
+            raise SystemExit('event model: every primitive needs a location of its own')
+
+        # Levels, checked so that every gate reads only lower levels
+        self.level_start = np.asarray(model.level_starts.tolist() + [rows], dtype=np.int32)
+        self.level_of = np.zeros(rows, dtype=np.int32)
+        for lv, (start, stop) in enumerate(zip(model.level_starts, model.level_stops)):
+            self.level_of[start:stop] = lv
+        producer_level = np.full(self.loc_count, -1, dtype=np.int32)
+        producer_level[self.out_loc] = self.level_of
+        unary = np.isin(self.kind, [OP_BUF1, OP_INV1])
+        mux = self.kind == OP_MUX21
+        readers = [(self.in_a, np.ones(rows, dtype=bool)), (self.in_b, ~unary), (self.in_s, mux)]
+        for column, used in readers:
+            if np.any(producer_level[column[used]] >= self.level_of[used]):
+                raise SystemExit('event model: a gate reads a gate of its own or a later level')
+
+        # Gates and flip-flops reading each location
+        pairs_loc = np.concatenate([column[used] for column, used in readers])
+        pairs_row = np.concatenate([np.flatnonzero(used) for _, used in readers])
+        pairs = np.unique(np.stack([pairs_loc, pairs_row], axis=1), axis=0)
+        self.fan_start, self.fan_rows = csr(pairs[:, 0], pairs[:, 1], self.loc_count)
+        io_count = len(circuit.io_nodes)
+        flops = range(io_count, len(circuit.s_nodes))
+        self.ff_q = np.array([locs[model.ppi_offset + i] for i in flops], dtype=np.int32)
+        self.ff_d = np.array([locs[model.ppo_offset + i] for i in flops], dtype=np.int32)
+        self.cap_start, self.cap_flops = csr(self.ff_d, np.arange(len(self.ff_d)), self.loc_count)
+        self.outputs = {}
+        self.inputs = {}
+        for index, node in enumerate(circuit.io_nodes):
+            if len(node.ins) == 0:
+                self.inputs[node.name] = int(locs[model.ppi_offset + index])
+            else:
+                self.outputs[node.name] = int(locs[model.ppo_offset + index])
+
+        # Signature terms on these locations
+        translate = {netlist.outputs[name]: loc for name, loc in self.outputs.items()}
+        terms = runner.terms
+        self.t_kind = runner.kind
+        self.t_xor = np.array([[translate.get(int(x), -1) if x >= 0 else -1 for x in row]
+                               for row in runner.xor], dtype=np.int32)
+        self.t_gate = np.array([translate[g] if g >= 0 else -1 for g in runner.gate], dtype=np.int32)
+        self.t_gate_n = np.array([translate[g] if g >= 0 else -1 for g in runner.gate_n], dtype=np.int32)
+        if np.count_nonzero(self.t_xor >= 0) != np.count_nonzero(runner.xor >= 0):
+            raise SystemExit('event model: a signature term reads no output port')
+        obs = []
+        for j in range(len(terms)):
+            for x in list(self.t_xor[j][self.t_xor[j] >= 0]) + [self.t_gate[j], self.t_gate_n[j]]:
+                if x >= 0:
+                    obs.append((int(x), j))
+        obs = np.unique(np.array(obs, dtype=np.int64), axis=0)
+        self.obs_start, self.obs_terms = csr(obs[:, 0], obs[:, 1], self.loc_count)
+
+        # Inputs in this location map
+        translate_in = {netlist.inputs[name]: loc for name, loc in self.inputs.items()}
+        self.pi_locs = np.array([translate_in[int(x)] for x in stimulus.pi_locs], dtype=np.int32)
+        self.stimulus = stimulus
+        self.sample = runner.sample
+        self.setup_seconds = time.time() - started
+
+        started = time.time()
+        self.good = good_values(self.kind, self.out_loc, self.in_a, self.in_b, self.in_s,
+                                self.pi_locs, stimulus.change_start, stimulus.change_pi,
+                                stimulus.change_value, self.ff_q, self.ff_d, self.loc_count,
+                                stimulus.clocks)
+        self.good_seconds = time.time() - started
+
+    def good_term(self, t, j):
+        row = self.good[t >> 6]
+        value = lambda x: int(row[x] >> np.uint64(t & 63)) & 1
+        acc = 0
+        for x in self.t_xor[j]:
+            if x >= 0:
+                acc ^= value(x)
+        if self.t_gate[j] >= 0:
+            acc &= value(self.t_gate[j])
+        if self.t_gate_n[j] >= 0:
+            acc &= 1 - value(self.t_gate_n[j])
+        return acc
+
+    def check_good(self, log):
+        """The stored good machine must give the terms of the first kernel at every sample."""
+        clocks = np.flatnonzero(self.runner.sample)
+        draw = random.Random(5)
+        picks = sorted(draw.sample(list(clocks), min(400, len(clocks))))
+        bad = 0
+        for t in picks:
+            for j in range(len(self.t_kind)):
+                if self.t_kind[j] & self.runner.sample[t]:
+                    bad += self.good_term(t, j) != self.runner.good[t, j]
+        if bad:
+            raise SystemExit(f'event model: stored good machine differs from the first kernel in {bad} terms')
+        log(f'event model: {len(self.kind)} primitives on {len(self.level_start) - 1} levels, '
+            f'good machine of {self.good.nbytes / 2**30:.2f} GiB stored in {self.good_seconds:.0f} s, '
+            f'terms equal the first kernel on {len(picks)} sampled clocks')
+
+    def targets(self, line_index):
+        """Where a fault on the line acts: ('out', row), or pins ('pin', row, pin) and ('flop', f)."""
+        netlist = self.netlist
+        if line_index in self.row_of:
+            return (('out', self.row_of[line_index]),)
+        line = netlist.circuit.lines[line_index]
+        found = []
+        for node, pin, read_line in netlist.terminals(line):
+            if node in netlist.flop_of:
+                found.append(('flop', netlist.flop_of[node]))
+            else:
+                found.append(('pin', self.row_of[node.outs[0].index], pin))
+        return tuple(found)
+
+
+def csr(keys, values, size):
+    keys = np.asarray(keys, dtype=np.int64)
+    values = np.asarray(values, dtype=np.int64)
+    order = np.argsort(keys, kind='stable')
+    start = np.zeros(size + 1, dtype=np.int64)
+    np.add.at(start, keys + 1, 1)
+    return np.cumsum(start).astype(np.int32), values[order].astype(np.int32)
+
+
+class EventWorker:
+    """Scratch arrays of one process and the group set-up around run_group."""
+
+    def __init__(self, model):
+        self.model = model
+        rows = len(model.kind)
+        flops = len(model.ff_q)
+        self.slot_of = np.full(4 * rows, -1, dtype=np.int32)
+        self.flop_slot = np.full(flops, -1, dtype=np.int32)
+        self.diff = np.zeros(model.loc_count, dtype=np.uint64)
+        self.scheduled = np.zeros(rows, dtype=np.uint8)
+        self.bucket = np.zeros(rows, dtype=np.int32)
+        self.bucket_count = np.zeros(len(model.level_start) - 1, dtype=np.int32)
+        self.touched = np.zeros(model.loc_count, dtype=np.int32)
+        self.cap_list = np.zeros(model.loc_count, dtype=np.int32)
+        self.term_dirty = np.zeros(len(model.t_kind), dtype=np.uint8)
+        self.dirty_list = np.zeros(len(model.t_kind), dtype=np.int32)
+        self.new_flop = np.zeros(flops, dtype=np.int32)
+        self.new_diff = np.zeros(flops, dtype=np.uint64)
+        self.gate_evaluations = 0
+
+    def build(self, faults, targets):
+        """Fault slots of one group. Returns None where two lines meet at one pin."""
+        slot_line = {}
+        keys = []
+        for line, _ in faults:
+            if line in slot_line:
+                continue
+            slot = len(slot_line)
+            slot_line[line] = slot
+            for key in target_keys(targets[line]):
+                keys.append((key, slot))
+        taken = {}
+        for key, slot in keys:
+            if taken.setdefault(key, slot) != slot:
+                return None
+        and_mask = np.full(len(slot_line), ONES, dtype=np.uint64)
+        or_mask = np.zeros(len(slot_line), dtype=np.uint64)
+        for bit, (line, value) in enumerate(faults):
+            mask = np.uint64(1) << np.uint64(bit)
+            if value:
+                or_mask[slot_line[line]] |= mask
+            else:
+                and_mask[slot_line[line]] &= ~mask
+        site_rows = sorted(set(k[1] // 4 for k, _ in keys if k[0] == 'slot'))
+        site_flops = sorted(set(k[1] for k, _ in keys if k[0] == 'flop'))
+        return taken, and_mask, or_mask, np.array(site_rows, dtype=np.int32), np.array(site_flops, dtype=np.int32)
+
+    def run(self, first, last, faults, targets, states):
+        """Runs up to 64 faults with their flip-flop differences. Returns detect clocks and states."""
+        model = self.model
+        setup = self.build(faults, targets)
+        if setup is None:
+            raise ValueError('pin conflict')
+        taken, and_mask, or_mask, site_rows, site_flops = setup
+        for (kind, index), slot in taken.items():
+            if kind == 'slot':
+                self.slot_of[index] = slot
+            else:
+                self.flop_slot[index] = slot
+
+        # Flip-flop differences of every fault, merged into words
+        flops = len(model.ff_q)
+        state_flop = np.zeros(flops, dtype=np.int32)
+        state_diff = np.zeros(flops, dtype=np.uint64)
+        merged = {}
+        for bit, state in enumerate(states):
+            for f in state:
+                merged[f] = merged.get(f, 0) | (1 << bit)
+        nstate = len(merged)
+        if nstate:
+            state_flop[:nstate] = list(merged.keys())
+            state_diff[:nstate] = np.array(list(merged.values()), dtype=np.uint64)
+        alive = np.uint64(ONES if len(faults) == 64 else (1 << len(faults)) - 1)
+        detected_at = np.full(64, -1, dtype=np.int64)
+        try:
+            nstate, alive = run_group(
+                first, last, model.good, model.kind, model.out_loc, model.in_a, model.in_b,
+                model.in_s, model.level_of, model.level_start, model.fan_start, model.fan_rows,
+                model.cap_start, model.cap_flops, model.obs_start, model.obs_terms, model.ff_q,
+                model.ff_d, self.slot_of, and_mask, or_mask, site_rows, site_flops,
+                self.flop_slot, state_flop, state_diff, nstate, model.sample, model.t_kind,
+                model.t_xor, model.t_gate, model.t_gate_n, model.runner.good, alive,
+                detected_at, self.diff, self.scheduled, self.bucket, self.bucket_count,
+                self.touched, self.cap_list, self.term_dirty, self.dirty_list, self.new_flop,
+                self.new_diff)
+        finally:
+            for (kind, index), _ in taken.items():
+                if kind == 'slot':
+                    self.slot_of[index] = -1
+                else:
+                    self.flop_slot[index] = -1
+
+        # Differences of each fault that goes on
+        words = state_diff[:nstate]
+        bits = np.unpackbits(words.view(np.uint8).reshape(-1, 8), axis=1, bitorder='little')
+        flop_ids = state_flop[:nstate]
+        out_states = []
+        for bit in range(len(faults)):
+            if detected_at[bit] >= 0:
+                out_states.append(None)
+            else:
+                out_states.append(flop_ids[bits[:, bit] != 0].copy())
+        return detected_at[:len(faults)], out_states
+
+
+def target_keys(found):
+    keys = []
+    for target in found:
+        if target[0] == 'out':
+            keys.append(('slot', 4 * target[1] + 3))
+        elif target[0] == 'pin':
+            keys.append(('slot', 4 * target[1] + target[2]))
+        else:
+            keys.append(('flop', target[1]))
+    return keys
+
+
+def event_chunk(worker, faults, targets, windows_list):
+    """Fault dropping over windows, survivors regrouped in their original order."""
+    detected = np.full(len(faults), -1, dtype=np.int64)
+    states = [np.zeros(0, dtype=np.int32) for _ in faults]
+    pending = list(range(len(faults)))
+    for first, last in windows_list:
+        if not pending:
+            break
+        survivors = []
+        queue = pending
+        while queue:
+            group = []
+            deferred = []
+            lines = set()
+            taken = set()
+            for m in queue:
+                line = faults[m][0]
+                if len(group) == 64:
+                    deferred.append(m)
+                    continue
+                if line not in lines:
+                    keys = target_keys(targets[line])
+                    if taken.intersection(keys):
+                        deferred.append(m)
+                        continue
+                    taken.update(keys)
+                    lines.add(line)
+                group.append(m)
+            found, left = worker.run(first, last, [faults[k] for k in group], targets,
+                                     [states[k] for k in group])
+            for bit, m in enumerate(group):
+                if found[bit] >= 0:
+                    detected[m] = found[bit]
+                else:
+                    states[m] = left[bit]
+                    survivors.append(m)
+            queue = deferred
+        pending = sorted(survivors)
+    return detected
+
+
+def locality_order(model, classes, targets):
+    """Fault order by the first flip-flop or output each fault site reaches, then by level."""
+    rows = len(model.kind)
+    flop_count = len(model.ff_q)
+    sink = np.full(model.loc_count, np.iinfo(np.int32).max, dtype=np.int64)
+    for loc, terms in enumerate(np.diff(model.obs_start)):
+        if terms:
+            sink[loc] = flop_count + loc
+    sink[model.ff_d] = np.minimum(sink[model.ff_d], np.arange(flop_count))
+    fan_start, fan_rows, out_loc = model.fan_start, model.fan_rows, model.out_loc
+    for r in range(rows - 1, -1, -1):
+        o = out_loc[r]
+        readers = fan_rows[fan_start[o]:fan_start[o + 1]]
+        if len(readers):
+            sink[o] = min(sink[o], int(sink[out_loc[readers]].min()))
+
+    def key(index):
+        target = targets[classes[index][0][0]][0]
+        if target[0] == 'flop':
+            return (target[1], 0)
+        row = target[1]
+        return (int(sink[out_loc[row]]), int(model.level_of[row]))
+
+    return sorted(range(len(classes)), key=key)
+
+
+_EVENT = {}
+
+
+def _event_job(span):
+    """Worker side of a chunk of the ordered faults."""
+    started = time.process_time()
+    state = _EVENT
+    if 'worker' not in state:
+        state['worker'] = EventWorker(state['model'])
+    first, last = span
+    faults = [state['faults'][k] for k in range(first, last)]
+    detected = event_chunk(state['worker'], faults, state['targets'], state['windows'])
+    return first, detected, time.process_time() - started
+
+
+def event_fault_simulation(model, faults, targets, first_window, jobs, chunk, log):
+    """Fault dropping with the event kernel, chunks of the ordered faults over forked workers."""
+    spans = [(k, min(k + chunk, len(faults))) for k in range(0, len(faults), chunk)]
+    _EVENT.clear()
+    _EVENT.update(model=model, faults=faults, targets=targets,
+                  windows=list(windows(model.stimulus.clocks, first_window)))
+    detected = np.full(len(faults), -1, dtype=np.int64)
+    cpu_seconds = 0.0
+    done = 0
+    started = time.time()
+    last_note = started
+
+    def collect(result):
+        nonlocal cpu_seconds, done, last_note
+        first, found, cpu = result
+        detected[first:first + len(found)] = found
+        cpu_seconds += cpu
+        done += len(found)
+        now = time.time()
+        if now - last_note > 60 or done == len(faults):
+            last_note = now
+            log(f'event kernel: {done}/{len(faults)} faults, {int(np.count_nonzero(detected >= 0))} '
+                f'detected, {now - started:.0f} s')
+
+    if jobs <= 1:
+        for span in spans:
+            collect(_event_job(span))
+    else:
+        import multiprocessing
+        context = multiprocessing.get_context('fork')
+        with context.Pool(jobs) as pool:
+            for result in pool.imap_unordered(_event_job, spans):
+                collect(result)
+    return detected, cpu_seconds
+
+
 def windows(clocks, first_length):
     start, length = 0, first_length
     while start < clocks:
@@ -759,6 +1421,12 @@ def main():
     parser.add_argument('--target', type=float, default=90.0)
     parser.add_argument('--jobs', type=int, default=1, help='forked fault simulation workers')
     parser.add_argument('--stream', help='tree and sequencer inputs dumped by tb_stream')
+    parser.add_argument('--kernel', choices=('event', 'words'), default='event',
+                        help='event-driven differences (default) or the full word-parallel kernel')
+    parser.add_argument('--check', type=int, default=192,
+                        help='faults run through both kernels, whose verdicts must agree')
+    parser.add_argument('--chunk', type=int, default=1024, help='faults per event kernel job')
+    parser.add_argument('--undetected', help='file for the undetected faults')
     parser.add_argument('--check-faults', type=int, default=4)
     parser.add_argument('--check-clocks', type=int, default=112)
     args = parser.parse_args()
@@ -824,38 +1492,93 @@ def main():
         chosen = sorted(random.Random(args.sample_seed).sample(chosen, args.sample))
         log(f'sample: {len(chosen)} collapsed faults drawn uniformly (seed {args.sample_seed})')
     simulated = [classes[i] for i in chosen]
-    started = time.time()
-    detected_at, undetected, cpu_seconds = parallel_fault_simulation(
-        runner, simulated, args.group_words, args.first_window, args.jobs, log)
-    seconds = time.time() - started
-    log(f'fault simulation: {seconds:.0f} s with {args.jobs} jobs, {cpu_seconds:.0f} CPU s')
+
+    if args.kernel == 'words':
+        started = time.time()
+        detected_at, undetected, cpu_seconds = parallel_fault_simulation(
+            runner, simulated, args.group_words, args.first_window, args.jobs, log)
+        seconds = time.time() - started
+        detected = np.full(len(simulated), -1, dtype=np.int64)
+        for m, clock in detected_at.items():
+            detected[m] = clock
+    else:
+        model = EventModel(netlist, stimulus, runner)
+        model.check_good(log)
+        targets = {}
+        for members in simulated:
+            line = members[0][0]
+            targets[line] = model.targets(line)
+        if args.check:
+            if not agreement_check(runner, model, simulated, targets, args, log):
+                return 1
+        else:
+            log('kernel agreement check: not run (--check 0)')
+        order = locality_order(model, simulated, targets)
+        started = time.time()
+        found, cpu_seconds = event_fault_simulation(
+            model, [simulated[m][0] for m in order], targets, args.first_window, args.jobs,
+            args.chunk, log)
+        seconds = time.time() - started
+        detected = np.full(len(simulated), -1, dtype=np.int64)
+        detected[np.array(order, dtype=np.int64)] = found
+    log(f'fault simulation: {seconds:.0f} s with {args.jobs} jobs, {cpu_seconds:.0f} CPU s, '
+        f'{len(simulated) / max(cpu_seconds, 1e-9):.1f} faults per CPU second')
     if len(chosen) < len(classes):
         # Each window costs in proportion to the faults that enter it.
         scale = len(classes) / len(chosen)
-        log(f'full run estimate: {cpu_seconds * scale / 3600:.1f} h on one core for '
+        log(f'full run estimate: {cpu_seconds * scale / 3600:.2f} h on one core for '
             f'{len(classes)} collapsed faults, from this sample')
 
-    for m in undetected:
-        line, value = simulated[m][0]
-        log(f'undetected: {netlist.describe(line, value)} (class of {len(simulated[m])})')
+    # Undetected faults, one per line
+    report = args.undetected or os.path.join(os.path.dirname(os.path.abspath(args.netlist)),
+                                             'undetected.tsv')
+    units = {}
+    with open(report, 'w') as out:
+        out.write('unit\tsignal\tnet\tstuck\tclass\tsite\n')
+        for m, members in enumerate(simulated):
+            line, value = members[0]
+            unit = netlist.unit(line)
+            entry = units.setdefault(unit, [0, 0, 0, 0])
+            entry[1] += 1
+            entry[3] += len(members)
+            if detected[m] >= 0:
+                entry[0] += 1
+                entry[2] += len(members)
+                continue
+            out.write(f'{unit}\t{netlist.signal(line)}\t{netlist.net(line)}\t{value}\t'
+                      f'{len(members)}\t{netlist.describe(line, value)}\n')
+    undetected_count = int(np.count_nonzero(detected < 0))
+    log(f'undetected faults: {undetected_count}, written to {report}')
     blocks = {}
     for m, members in enumerate(simulated):
         entry = blocks.setdefault(netlist.block(members[0][0]), [0, 0])
-        entry[0] += 1 if m in detected_at else 0
+        entry[0] += 1 if detected[m] >= 0 else 0
         entry[1] += 1
-    for name, (found, count) in sorted(blocks.items()):
-        log(f'block {name}: {found}/{count} detected ({100.0 * found / count:.1f}%)')
-    hits = len(detected_at)
+    for name, (hit, count) in sorted(blocks.items()):
+        log(f'block {name}: {hit}/{count} detected ({100.0 * hit / count:.1f}%)')
+    if '?' in units:
+        log('FAIL: faults outside lvt_tree and lvt_seq in the list')
+        return 1
+    hits = int(np.count_nonzero(detected >= 0))
     total = len(simulated)
     coverage = 100.0 * hits / total
-    weighted = sum(len(simulated[m]) for m in detected_at)
-    weighted_total = sum(len(c) for c in simulated)
-    if len(chosen) < len(classes):
+    weighted = sum(entry[2] for entry in units.values())
+    weighted_total = sum(entry[3] for entry in units.values())
+    sampled = len(chosen) < len(classes)
+    for unit, (hit, count, whit, wcount) in sorted(units.items()):
+        text = f'coverage {unit}: {100.0 * hit / count:.2f}% of collapsed faults ({hit}/{count})'
+        if sampled:
+            low, high = wilson(hit, count)
+            text += f', 95% interval {100 * low:.2f}% to {100 * high:.2f}%'
+        else:
+            text += f', {100.0 * whit / wcount:.2f}% of uncollapsed ({whit}/{wcount})'
+        log(text)
+    if sampled:
         low, high = wilson(hits, total)
-        log(f'coverage (sample of {total} of {len(classes)} collapsed faults): {coverage:.2f}% '
+        log(f'coverage total (sample of {total} of {len(classes)} collapsed faults): {coverage:.2f}% '
             f'({hits}/{total}), 95% interval {100 * low:.2f}% to {100 * high:.2f}%')
     else:
-        log(f'coverage: {coverage:.2f}% of collapsed faults ({hits}/{total}), '
+        log(f'coverage total: {coverage:.2f}% of collapsed faults ({hits}/{total}), '
             f'{100.0 * weighted / weighted_total:.2f}% of uncollapsed ({weighted}/{weighted_total})')
     if coverage < args.target:
         log(f'FAIL: coverage below {args.target}%')
@@ -863,6 +1586,39 @@ def main():
     log('PASS')
     return 0
 
+
+def agreement_check(runner, model, simulated, targets, args, log):
+    """Same verdict per fault from both kernels on a sample."""
+    draw = random.Random(args.sample_seed + 1)
+    picks = sorted(draw.sample(range(len(simulated)), min(args.check, len(simulated))))
+    faults = [simulated[m] for m in picks]
+    started = time.time()
+    old_found, _, old_cpu = parallel_fault_simulation(
+        runner, faults, args.group_words, args.first_window, args.jobs, lambda text: None)
+    old_seconds = time.time() - started
+    started = time.time()
+    reps = [members[0] for members in faults]
+    new_found, new_cpu = event_fault_simulation(
+        model, reps, targets, args.first_window, 1, len(reps), lambda text: None)
+    new_seconds = time.time() - started
+    differ = [m for m in range(len(faults)) if (m in old_found) != (new_found[m] >= 0)]
+    log(f'kernel agreement check: {len(faults)} faults, {len(old_found)} detected by the word '
+        f'kernel ({old_seconds:.0f} s, {old_cpu:.0f} CPU s), {int(np.count_nonzero(new_found >= 0))} '
+        f'by the event kernel ({new_seconds:.0f} s), {len(differ)} verdicts differ')
+    late = [m for m in range(len(faults)) if m in old_found and new_found[m] >= old_found[m]]
+    if late:
+        log(f'FAIL: the event kernel detects {len(late)} faults after the window where the word '
+            f'kernel did')
+        return False
+    for m in differ[:10]:
+        line, value = reps[m]
+        log(f'  differs: {runner.netlist.describe(line, value)}: word kernel '
+            f'{"detected" if m in old_found else "undetected"}, event kernel '
+            f'{"detected" if new_found[m] >= 0 else "undetected"}')
+    if differ:
+        log('FAIL: the two fault simulation kernels disagree')
+        return False
+    return True
 
 def compare_stream(path, session, log):
     """Compares the testbench dump of an RTL session with the stimulus, word by word."""
