@@ -143,6 +143,7 @@ include syn/syn.mk
 # PATH. The run takes hours and stays out of ci.
 BIST_COV := build/bist_coverage
 BIST_PYTHON ?= $(firstword $(foreach version,3.14 3.13 3.12,$(shell python$(version) --version >/dev/null 2>&1 && echo python$(version))))
+BIST_COV_JOBS ?= 6
 BIST_COV_ARGS ?=
 
 .PHONY: bist-coverage
@@ -170,4 +171,5 @@ $(BIST_COV)/stream_rtl.txt: $(SYN_RTL) dv/bist_coverage/tb_stream.sv
 bist-coverage: $(BIST_COV)/venv/ready $(BIST_COV)/netlist.v $(BIST_COV)/stream_rtl.txt
 	set -o pipefail; NUMBA_NUM_THREADS=1 NUMBA_CACHE_DIR=$(BIST_COV)/numba PYTHONPYCACHEPREFIX=$(BIST_COV)/pycache \
 	  $(BIST_COV)/venv/bin/python dv/bist_coverage/faultsim.py $(BIST_COV)/netlist.v \
-	  --stream $(BIST_COV)/stream_rtl.txt $(BIST_COV_ARGS) 2>&1 | tee $(BIST_COV)/coverage.log
+	  --stream $(BIST_COV)/stream_rtl.txt --jobs $(BIST_COV_JOBS) \
+	  --undetected $(BIST_COV)/undetected.tsv $(BIST_COV_ARGS) 2>&1 | tee $(BIST_COV)/coverage.log

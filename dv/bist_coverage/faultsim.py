@@ -45,16 +45,12 @@ OP_OR2, OP_NOR2 = OP_CODES['OR2'], OP_CODES['NOR2']
 OP_XOR2, OP_XNOR2 = OP_CODES['XOR2'], OP_CODES['XNOR2']
 OP_MUX21 = OP_CODES['MUX21']
 
-# Comparator outputs are 1 clock after the word's tree input, condition outputs 2 and
-# sequencer outputs 4.
-CMP_LATENCY = 1
+# Condition outputs are 2 clocks after the word's tree input, and the sequencer outputs
+# and the record MISR step 4.
 TREE_LATENCY = 2
 SEQ_LATENCY = 4
-SAMPLE_TREE = 1
-SAMPLE_SEQ = 2
+SAMPLE_RECORD = 1
 SAMPLE_ALL = 4
-SAMPLE_CMP = 8
-LATENCY = {SAMPLE_CMP: CMP_LATENCY, SAMPLE_TREE: TREE_LATENCY, SAMPLE_SEQ: SEQ_LATENCY}
 RECORD_WIDTH = 96
 
 
@@ -213,10 +209,10 @@ def _push(r, level_of, level_start, bucket, bucket_count, scheduled):
 @numba.njit(cache=True)
 def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, level_start,
               fan_start, fan_rows, cap_start, cap_flops, obs_start, obs_terms, ff_q, ff_d,
-              slot_of, and_mask, or_mask, site_rows, site_flops, flop_slot,
+              slot_of, and_mask, or_mask, slot_loc, site_rows, site_flops, flop_slot,
               state_flop, state_diff, nstate, sample, t_kind, t_xor, t_gate, t_gate_n,
               t_good, alive, detected_at, diff, scheduled, bucket, bucket_count, touched,
-              cap_list, term_dirty, dirty_list, new_flop, new_diff):
+              cap_list, term_dirty, dirty_list, new_flop, new_diff, stats):
     """Runs 64 faulty machines from first to last as differences from the good machine.
 
     Only gates with a differing input are evaluated, in level order. Returns the number of
@@ -230,6 +226,18 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
             break
         row = good[t >> 6]
         shift = np.uint64(t & 63)
+
+        # Without a flip-flop difference, a clock in which no fault site differs from its
+        # stuck value leaves every machine equal to the good one.
+        if nstate == 0:
+            excited = zero
+            for p in range(slot_loc.shape[0]):
+                if (row[slot_loc[p]] >> shift) & one:
+                    excited |= ~and_mask[p]
+                else:
+                    excited |= or_mask[p]
+            if (excited & alive) == zero:
+                continue
         count = 0
         ncap = 0
         ndirty = 0
@@ -254,9 +262,12 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
                 high = max(high, lv)
 
         # Gates in level order
+        stats[1] += 1
+        stats[2] += nstate
         lv = low
         while lv <= high:
             base = level_start[lv]
+            stats[0] += bucket_count[lv]
             for i in range(bucket_count[lv]):
                 r = bucket[base + i]
                 scheduled[r] = 0
@@ -660,22 +671,24 @@ class Netlist:
         return '+'.join(sorted(names)) if names else '?'
 
     def signal(self, line_index):
-        """RTL signal behind a wire: the wire itself, or the first named wire after it."""
-        line = self.circuit.lines[line_index]
-        for _ in range(12):
+        """RTL signal behind a wire: its own name, or the nearest named wire after it."""
+        queue = [self.circuit.lines[line_index]]
+        seen = set()
+        while queue and len(seen) < 200:
+            line = queue.pop(0)
+            if line.index in seen:
+                continue
+            seen.add(line.index)
             name = self.net(line.index)
-            if '$' not in name.rsplit('.', 1)[-1]:
-                return re.sub(r'\[\d+\]', '', name.lstrip('\\').replace('$flatten\\', ''))
-            if line.reader.kind == '__fork__':
-                outs = [out for out in line.reader.outs if out is not None]
-                if not outs:
-                    break
-                line = outs[0]
+            if '$' not in name:
+                return re.sub(r'\[\d+\]', '', name.lstrip('\\'))
             node = line.reader
-            if node.kind in ('output', '__fork__') or not node.outs or node.outs[0] is None:
-                break
-            line = node.outs[0]
-        return 'unnamed ' + re.sub(r'\$\d+', '', self.net(line_index))
+            if node.kind == 'output':
+                continue
+            queue += [out for out in node.outs if out is not None]
+        name = self.net(line_index)
+        match = re.search(r'\\(u_\w+)\.', name)
+        return (match.group(1) if match else '?') + ' unnamed'
 
     def describe(self, line_index, value):
         line = self.circuit.lines[line_index]
@@ -768,7 +781,11 @@ def apply_changes(state, change_pi, change_value, first, last):
 
 # SIGNATURE TERMS
 def signature_terms(netlist):
-    """Bit terms of the record MISR input per word: (kind, xor list, gate, gate_n, V bit)."""
+    """Record MISR input bits as the wrapper forms them: (kind, xor list, gate, gate_n, V bit).
+
+    A bit counts only in a clock with a MISR step. The step itself is a term too, so that a
+    fault which adds or drops a step is seen in that clock.
+    """
     out = netlist.outputs
 
     def po(name, bit=None):
@@ -777,38 +794,11 @@ def signature_terms(netlist):
             raise SystemExit(f'netlist output missing: {key}')
         return out[key]
 
-    terms = []
-    arm = [po('arm_state_o', b) for b in range(2)]
-    trigger = po('trigger_o')
-    rearm = po('rearm_o')
-    terms += [(SAMPLE_SEQ, [arm[0]], -1, -1, 0), (SAMPLE_SEQ, [arm[1]], -1, -1, 1)]
-    terms += [(SAMPLE_SEQ, [po('state_o', b)], arm[0], arm[1], 2 + b) for b in range(3)]
-    terms += [(SAMPLE_SEQ, [trigger], -1, -1, 5)]
-    terms += [(SAMPLE_SEQ, [po('trig_pos_o', b)], trigger, -1, 6 + b) for b in range(4)]
-    terms += [(SAMPLE_SEQ, [po('trig_state_o', b)], trigger, -1, 10 + b) for b in range(3)]
-    terms += [(SAMPLE_SEQ, [po('trig_source_o', b)], trigger, -1, 13 + b) for b in range(3)]
-    terms += [(SAMPLE_SEQ, [po('trig_field_o', b)], trigger, -1, 16 + b) for b in range(6)]
-    terms += [(SAMPLE_SEQ, [rearm], -1, -1, 22)]
-    terms += [(SAMPLE_SEQ, [po('rearm_pos_o', b)], rearm, -1, 23 + b) for b in range(4)]
-    terms += [(SAMPLE_SEQ, [po('step_overrun_o')], -1, -1, 27)]
-    spc = patterns.SPC
-    for p in range(spc):
-        fires = [po('fire_o', c * spc + p) for c in range(patterns.NUM_CONDITIONS)]
-        terms.append((SAMPLE_TREE, fires, -1, -1, 28 + p))
-    cells = [c * spc + p for c in range(patterns.NUM_CONDITIONS) for p in range(spc)]
-    for b in range(3):
-        terms.append((SAMPLE_TREE, [po('source_o', 3 * cell + b) for cell in cells], -1, -1, 44 + b))
-    for b in range(6):
-        terms.append((SAMPLE_TREE, [po('field_o', 6 * cell + b) for cell in cells], -1, -1, 47 + b))
-    comparators = patterns.NUM_SLOTS * patterns.NUM_COMPARATORS
-    for p in range(spc):
-        events = [po('cmp_event_o', u * spc + p) for u in range(comparators)]
-        terms.append((SAMPLE_CMP, events, -1, -1, 53 + p))
-    for p in range(spc):
-        levels = [po('cmp_level_o', u * spc + p) for u in range(comparators)]
-        terms.append((SAMPLE_CMP, levels, -1, -1, 69 + p))
+    step = po('record_step_o')
+    terms = [(SAMPLE_RECORD, [po('record_term_o', b)], step, -1, b) for b in range(RECORD_WIDTH)]
+    terms.append((SAMPLE_RECORD, [step], -1, -1, -1))
 
-    # Word valid at both outputs, watched in the good machine only
+    # Word valid at the tree and sequencer outputs, watched in the good machine only
     terms.append((SAMPLE_ALL, [po('tree_tag_o', 3)], -1, -1, -1))
     terms.append((SAMPLE_ALL, [po('tag_o', 3)], -1, -1, -1))
     return terms
@@ -847,11 +837,8 @@ class Runner:
         self.terms = signature_terms(netlist)
         self.kind, self.xor, self.gate, self.gate_n = term_arrays(self.terms)
         clocks = stimulus.clocks
-        self.sample = np.zeros(clocks, dtype=np.int32)
-        for clock in stimulus.word_clock:
-            self.sample[clock + TREE_LATENCY] |= SAMPLE_TREE
-            self.sample[clock + SEQ_LATENCY] |= SAMPLE_SEQ
-            self.sample[clock + CMP_LATENCY] |= SAMPLE_CMP
+        self.sample = np.full(clocks, SAMPLE_RECORD, dtype=np.int32)
+        self.step_term = len(self.terms) - 3
         self.good = np.zeros((clocks, len(self.terms)), dtype=np.uint8)
 
     def run(self, group, first, last, pi_state, record=None):
@@ -866,20 +853,24 @@ class Runner:
                  self.gate, self.gate_n, self.good, detect, record)
         return detect
 
-    def good_machine(self):
+    def word_kernel_terms(self, last):
+        """Terms of the good machine from the word kernel, clocks 0 to last."""
         group = self.netlist.prepare([])
         record = np.zeros(self.good.shape, dtype=np.uint8)
         pi_state = np.zeros(len(self.stimulus.pi_locs), dtype=np.uint8)
-        self.run(group, 0, self.stimulus.clocks, pi_state, record)
-        self.good[:] = record
+        self.run(group, 0, last, pi_state, record)
+        return record[:last]
+
+    def good_machine(self, model):
+        """Terms of every clock from the stored good machine, and the record MISR inputs."""
+        for j in range(len(self.terms)):
+            self.good[:, j] = model.term_values(j)
         vectors = []
-        for clock in self.stimulus.word_clock:
+        for clock in np.flatnonzero(self.good[:, self.step_term]):
             v = 0
             for j, term in enumerate(self.terms):
-                if term[0] == SAMPLE_ALL:
-                    continue
-                sample_clock = clock + LATENCY[term[0]]
-                v |= int(record[sample_clock, j]) << term[4]
+                if term[4] >= 0:
+                    v |= int(self.good[clock, j]) << term[4]
             vectors.append(v)
         return vectors
 
@@ -1015,34 +1006,34 @@ class EventModel:
                                 stimulus.clocks)
         self.good_seconds = time.time() - started
 
-    def good_term(self, t, j):
-        row = self.good[t >> 6]
-        value = lambda x: int(row[x] >> np.uint64(t & 63)) & 1
-        acc = 0
+    def bits(self, loc):
+        """Good value of one location at every clock."""
+        words = np.ascontiguousarray(self.good[:, loc])
+        return np.unpackbits(words.view(np.uint8), bitorder='little')[:self.stimulus.clocks]
+
+    def term_values(self, j):
+        acc = np.zeros(self.stimulus.clocks, dtype=np.uint8)
         for x in self.t_xor[j]:
             if x >= 0:
-                acc ^= value(x)
+                acc ^= self.bits(x)
         if self.t_gate[j] >= 0:
-            acc &= value(self.t_gate[j])
+            acc &= self.bits(self.t_gate[j])
         if self.t_gate_n[j] >= 0:
-            acc &= 1 - value(self.t_gate_n[j])
+            acc &= 1 - self.bits(self.t_gate_n[j])
         return acc
 
-    def check_good(self, log):
-        """The stored good machine must give the terms of the first kernel at every sample."""
-        clocks = np.flatnonzero(self.runner.sample)
-        draw = random.Random(5)
-        picks = sorted(draw.sample(list(clocks), min(400, len(clocks))))
-        bad = 0
-        for t in picks:
-            for j in range(len(self.t_kind)):
-                if self.t_kind[j] & self.runner.sample[t]:
-                    bad += self.good_term(t, j) != self.runner.good[t, j]
+    def check_good(self, runner, clocks, log):
+        """The stored good machine must give the word kernel's terms on the first clocks."""
+        clocks = min(clocks, self.stimulus.clocks)
+        started = time.time()
+        expected = runner.word_kernel_terms(clocks)
+        bad = int(np.count_nonzero(expected != runner.good[:clocks]))
+        log(f'good machine: {self.good.nbytes / 2**30:.2f} GiB stored in {self.good_seconds:.0f} s, '
+            f'{len(self.kind)} primitives on {len(self.level_start) - 1} levels; '
+            f'terms of the first {clocks} clocks against the word kernel: {bad} differ '
+            f'({time.time() - started:.0f} s)')
         if bad:
-            raise SystemExit(f'event model: stored good machine differs from the first kernel in {bad} terms')
-        log(f'event model: {len(self.kind)} primitives on {len(self.level_start) - 1} levels, '
-            f'good machine of {self.good.nbytes / 2**30:.2f} GiB stored in {self.good_seconds:.0f} s, '
-            f'terms equal the first kernel on {len(picks)} sampled clocks')
+            raise SystemExit('FAIL: the stored good machine differs from the word kernel')
 
     def targets(self, line_index):
         """Where a fault on the line acts: ('out', row), or pins ('pin', row, pin) and ('flop', f)."""
@@ -1087,17 +1078,26 @@ class EventWorker:
         self.dirty_list = np.zeros(len(model.t_kind), dtype=np.int32)
         self.new_flop = np.zeros(flops, dtype=np.int32)
         self.new_diff = np.zeros(flops, dtype=np.uint64)
-        self.gate_evaluations = 0
+        self.stats = np.zeros(4, dtype=np.int64)  # gate evaluations, group clocks, flop differences
 
     def build(self, faults, targets):
         """Fault slots of one group. Returns None where two lines meet at one pin."""
+        model = self.model
         slot_line = {}
+        slot_loc = []
         keys = []
         for line, _ in faults:
             if line in slot_line:
                 continue
             slot = len(slot_line)
             slot_line[line] = slot
+            target = targets[line][0]
+            if target[0] == 'out':
+                slot_loc.append(model.out_loc[target[1]])
+            elif target[0] == 'pin':
+                slot_loc.append((model.in_a, model.in_b, model.in_s)[target[2]][target[1]])
+            else:
+                slot_loc.append(model.ff_d[target[1]])
             for key in target_keys(targets[line]):
                 keys.append((key, slot))
         taken = {}
@@ -1114,7 +1114,8 @@ class EventWorker:
                 and_mask[slot_line[line]] &= ~mask
         site_rows = sorted(set(k[1] // 4 for k, _ in keys if k[0] == 'slot'))
         site_flops = sorted(set(k[1] for k, _ in keys if k[0] == 'flop'))
-        return taken, and_mask, or_mask, np.array(site_rows, dtype=np.int32), np.array(site_flops, dtype=np.int32)
+        return (taken, and_mask, or_mask, np.array(slot_loc, dtype=np.int32),
+                np.array(site_rows, dtype=np.int32), np.array(site_flops, dtype=np.int32))
 
     def run(self, first, last, faults, targets, states):
         """Runs up to 64 faults with their flip-flop differences. Returns detect clocks and states."""
@@ -1122,7 +1123,7 @@ class EventWorker:
         setup = self.build(faults, targets)
         if setup is None:
             raise ValueError('pin conflict')
-        taken, and_mask, or_mask, site_rows, site_flops = setup
+        taken, and_mask, or_mask, slot_loc, site_rows, site_flops = setup
         for (kind, index), slot in taken.items():
             if kind == 'slot':
                 self.slot_of[index] = slot
@@ -1148,12 +1149,12 @@ class EventWorker:
                 first, last, model.good, model.kind, model.out_loc, model.in_a, model.in_b,
                 model.in_s, model.level_of, model.level_start, model.fan_start, model.fan_rows,
                 model.cap_start, model.cap_flops, model.obs_start, model.obs_terms, model.ff_q,
-                model.ff_d, self.slot_of, and_mask, or_mask, site_rows, site_flops,
+                model.ff_d, self.slot_of, and_mask, or_mask, slot_loc, site_rows, site_flops,
                 self.flop_slot, state_flop, state_diff, nstate, model.sample, model.t_kind,
                 model.t_xor, model.t_gate, model.t_gate_n, model.runner.good, alive,
                 detected_at, self.diff, self.scheduled, self.bucket, self.bucket_count,
                 self.touched, self.cap_list, self.term_dirty, self.dirty_list, self.new_flop,
-                self.new_diff)
+                self.new_diff, self.stats)
         finally:
             for (kind, index), _ in taken.items():
                 if kind == 'slot':
@@ -1268,12 +1269,33 @@ def _event_job(span):
     return first, detected, time.process_time() - started
 
 
-def event_fault_simulation(model, faults, targets, first_window, jobs, chunk, log):
-    """Fault dropping with the event kernel, chunks of the ordered faults over forked workers."""
+def _check_job(check):
+    """Both kernels on the faults of the agreement check."""
+    state = _EVENT
+    if 'worker' not in state:
+        state['worker'] = EventWorker(state['model'])
+    started = time.process_time()
+    old_found, _, _ = fault_simulation(state['runner'], check, state['group_words'],
+                                       state['first_window'], lambda text: None)
+    old_cpu = time.process_time() - started
+    started = time.process_time()
+    new_found = event_chunk(state['worker'], [members[0] for members in check],
+                            state['targets'], state['windows'])
+    return 'check', old_found, new_found, old_cpu, time.process_time() - started
+
+
+def event_fault_simulation(model, faults, targets, first_window, jobs, chunk, log, time_limit=0,
+                           check=None, runner=None, group_words=32):
+    """Fault dropping with the event kernel, chunks of the ordered faults over forked workers.
+
+    The faults of check, if any, also go through the word kernel in a job of their own.
+    """
     spans = [(k, min(k + chunk, len(faults))) for k in range(0, len(faults), chunk)]
     _EVENT.clear()
-    _EVENT.update(model=model, faults=faults, targets=targets,
+    _EVENT.update(model=model, faults=faults, targets=targets, runner=runner,
+                  group_words=group_words, first_window=first_window,
                   windows=list(windows(model.stimulus.clocks, first_window)))
+    check_result = None
     detected = np.full(len(faults), -1, dtype=np.int64)
     cpu_seconds = 0.0
     done = 0
@@ -1281,7 +1303,10 @@ def event_fault_simulation(model, faults, targets, first_window, jobs, chunk, lo
     last_note = started
 
     def collect(result):
-        nonlocal cpu_seconds, done, last_note
+        nonlocal cpu_seconds, done, last_note, check_result
+        if result[0] == 'check':
+            check_result = result[1:]
+            return
         first, found, cpu = result
         detected[first:first + len(found)] = found
         cpu_seconds += cpu
@@ -1293,15 +1318,32 @@ def event_fault_simulation(model, faults, targets, first_window, jobs, chunk, lo
                 f'detected, {now - started:.0f} s')
 
     if jobs <= 1:
+        if check:
+            collect(_check_job(check))
         for span in spans:
             collect(_event_job(span))
+            if time_limit and time.time() - started > time_limit:
+                raise SystemExit(f'FAIL: fault simulation not finished within {time_limit} s')
     else:
+        # A worker that dies (out of memory, say) breaks the pool and ends the run with an
+        # error, where multiprocessing.Pool would wait for it forever.
+        import concurrent.futures
         import multiprocessing
         context = multiprocessing.get_context('fork')
-        with context.Pool(jobs) as pool:
-            for result in pool.imap_unordered(_event_job, spans):
-                collect(result)
-    return detected, cpu_seconds
+        with concurrent.futures.ProcessPoolExecutor(jobs, mp_context=context) as pool:
+            futures = [pool.submit(_check_job, check)] if check else []
+            futures += [pool.submit(_event_job, span) for span in spans]
+            try:
+                for future in concurrent.futures.as_completed(
+                        futures, timeout=time_limit if time_limit else None):
+                    collect(future.result())
+            except concurrent.futures.TimeoutError:
+                processes = list(pool._processes.values())
+                pool.shutdown(wait=False, cancel_futures=True)
+                for process in processes:
+                    process.terminate()
+                raise SystemExit(f'FAIL: fault simulation not finished within {time_limit} s')
+    return detected, cpu_seconds, check_result
 
 
 def windows(clocks, first_length):
@@ -1427,7 +1469,10 @@ def main():
                         help='faults run through both kernels, whose verdicts must agree')
     parser.add_argument('--chunk', type=int, default=1024, help='faults per event kernel job')
     parser.add_argument('--undetected', help='file for the undetected faults')
+    parser.add_argument('--time-limit', type=float, default=8 * 3600,
+                        help='seconds after which the fault simulation fails, 0 for none')
     parser.add_argument('--check-faults', type=int, default=4)
+    parser.add_argument('--check-clocks-good', type=int, default=4096)
     parser.add_argument('--check-clocks', type=int, default=112)
     args = parser.parse_args()
     numba.set_num_threads(1)
@@ -1451,8 +1496,10 @@ def main():
 
     runner = Runner(netlist, stimulus)
     started = time.time()
-    vectors = runner.good_machine()
+    model = EventModel(netlist, stimulus, runner)
+    vectors = runner.good_machine(model)
     good_seconds = time.time() - started
+    model.check_good(runner, args.check_clocks_good, log)
     state, signature = misr_signature(vectors)
     check_latency(runner, log)
     states = {}
@@ -1487,6 +1534,7 @@ def main():
         log('FAIL: the fault simulation kernel disagrees with kyupy')
         return 1
 
+    failures = []
     chosen = list(range(len(classes)))
     if args.sample and args.sample < len(classes):
         chosen = sorted(random.Random(args.sample_seed).sample(chosen, args.sample))
@@ -1502,23 +1550,25 @@ def main():
         for m, clock in detected_at.items():
             detected[m] = clock
     else:
-        model = EventModel(netlist, stimulus, runner)
-        model.check_good(log)
         targets = {}
         for members in simulated:
             line = members[0][0]
             targets[line] = model.targets(line)
+        check = None
         if args.check:
-            if not agreement_check(runner, model, simulated, targets, args, log):
-                return 1
+            draw = random.Random(args.sample_seed + 1)
+            picks = sorted(draw.sample(range(len(simulated)), min(args.check, len(simulated))))
+            check = [simulated[m] for m in picks]
         else:
             log('kernel agreement check: not run (--check 0)')
         order = locality_order(model, simulated, targets)
         started = time.time()
-        found, cpu_seconds = event_fault_simulation(
+        found, cpu_seconds, check_result = event_fault_simulation(
             model, [simulated[m][0] for m in order], targets, args.first_window, args.jobs,
-            args.chunk, log)
+            args.chunk, log, args.time_limit, check, runner, args.group_words)
         seconds = time.time() - started
+        if check and not agreement_check(netlist, check, check_result, log):
+            failures.append('the two fault simulation kernels disagree')
         detected = np.full(len(simulated), -1, dtype=np.int64)
         detected[np.array(order, dtype=np.int64)] = found
     log(f'fault simulation: {seconds:.0f} s with {args.jobs} jobs, {cpu_seconds:.0f} CPU s, '
@@ -1581,40 +1631,32 @@ def main():
         log(f'coverage total: {coverage:.2f}% of collapsed faults ({hits}/{total}), '
             f'{100.0 * weighted / weighted_total:.2f}% of uncollapsed ({weighted}/{weighted_total})')
     if coverage < args.target:
-        log(f'FAIL: coverage below {args.target}%')
+        failures.append(f'coverage below {args.target}%')
+    if failures:
+        log('FAIL: ' + '; '.join(failures))
         return 1
     log('PASS')
     return 0
 
 
-def agreement_check(runner, model, simulated, targets, args, log):
-    """Same verdict per fault from both kernels on a sample."""
-    draw = random.Random(args.sample_seed + 1)
-    picks = sorted(draw.sample(range(len(simulated)), min(args.check, len(simulated))))
-    faults = [simulated[m] for m in picks]
-    started = time.time()
-    old_found, _, old_cpu = parallel_fault_simulation(
-        runner, faults, args.group_words, args.first_window, args.jobs, lambda text: None)
-    old_seconds = time.time() - started
-    started = time.time()
-    reps = [members[0] for members in faults]
-    new_found, new_cpu = event_fault_simulation(
-        model, reps, targets, args.first_window, 1, len(reps), lambda text: None)
-    new_seconds = time.time() - started
-    differ = [m for m in range(len(faults)) if (m in old_found) != (new_found[m] >= 0)]
-    log(f'kernel agreement check: {len(faults)} faults, {len(old_found)} detected by the word '
-        f'kernel ({old_seconds:.0f} s, {old_cpu:.0f} CPU s), {int(np.count_nonzero(new_found >= 0))} '
-        f'by the event kernel ({new_seconds:.0f} s), {len(differ)} verdicts differ')
-    late = [m for m in range(len(faults)) if m in old_found and new_found[m] >= old_found[m]]
-    if late:
-        log(f'FAIL: the event kernel detects {len(late)} faults after the window where the word '
-            f'kernel did')
-        return False
+def agreement_check(netlist, check, result, log):
+    """Same verdict per fault from both kernels, and no later detection from the event kernel."""
+    old_found, new_found, old_cpu, new_cpu = result
+    differ = [m for m in range(len(check)) if (m in old_found) != (new_found[m] >= 0)]
+    log(f'kernel agreement check: {len(check)} faults over the whole session, {len(old_found)} '
+        f'detected by the word kernel ({old_cpu:.0f} CPU s), '
+        f'{int(np.count_nonzero(new_found >= 0))} by the event kernel ({new_cpu:.0f} CPU s), '
+        f'{len(differ)} verdicts differ')
+    late = [m for m in range(len(check)) if m in old_found and new_found[m] >= old_found[m]]
     for m in differ[:10]:
-        line, value = reps[m]
-        log(f'  differs: {runner.netlist.describe(line, value)}: word kernel '
+        line, value = check[m][0]
+        log(f'  differs: {netlist.describe(line, value)}: word kernel '
             f'{"detected" if m in old_found else "undetected"}, event kernel '
             f'{"detected" if new_found[m] >= 0 else "undetected"}')
+    if late:
+        log(f'FAIL: the event kernel detects {len(late)} faults after the window in which the '
+            f'word kernel did')
+        return False
     if differ:
         log('FAIL: the two fault simulation kernels disagree')
         return False
@@ -1647,7 +1689,9 @@ def compare_stream(path, session, log):
 def check_latency(runner, log):
     """The good machine must show each word at the tree and sequencer outputs where expected."""
     words = np.array(runner.stimulus.word_clock)
-    for column, latency, name in ((-2, TREE_LATENCY, 'tree'), (-1, SEQ_LATENCY, 'sequencer')):
+    checks = ((-2, TREE_LATENCY, 'tree'), (-1, SEQ_LATENCY, 'sequencer'),
+              (runner.step_term, SEQ_LATENCY, 'record step'))
+    for column, latency, name in checks:
         seen = np.flatnonzero(runner.good[:, column])
         expected = words + latency
         if len(seen) != len(expected) or np.any(seen != expected):
@@ -1655,7 +1699,7 @@ def check_latency(runner, log):
             raise SystemExit(f'{name} output: {len(seen)} valid words for {len(words)} inputs, '
                              f'offsets {offsets}; the signature would sample the wrong clocks')
     log(f'good machine: every word valid at the tree output after {TREE_LATENCY} clocks '
-        f'and at the sequencer output after {SEQ_LATENCY}')
+        f'and at the sequencer output and the record step after {SEQ_LATENCY}')
 
 
 if __name__ == '__main__':
