@@ -148,58 +148,82 @@ def simulate(table, val, pi_locs, pi_state, change_start, change_pi, change_valu
 
 
 # EVENT-DRIVEN KERNEL
+# A row of the operation table: primitive, inputs a, b and s, output, level.
+ROW_KIND, ROW_A, ROW_B, ROW_S, ROW_OUT, ROW_LEVEL = range(6)
+
+
 @numba.njit(cache=True)
-def good_values(kind, out_loc, in_a, in_b, in_s, pi_locs, change_start, change_pi,
-                change_value, ff_q, ff_d, loc_count, clocks):
-    """Every location of the good machine at every clock, 64 clocks to a word."""
-    good = np.zeros(((clocks + 63) // 64, loc_count), dtype=np.uint64)
-    val = np.zeros(loc_count, dtype=np.uint8)
-    state = np.zeros(ff_q.shape[0], dtype=np.uint8)
+def good_values(table, pi_locs, change_start, change_pi, change_value, ff_q, ff_d, loc_count,
+                clocks):
+    """Every location of the good machine at every clock, one bit per location."""
+    good = np.zeros((clocks, (loc_count + 63) // 64), dtype=np.uint64)
+    one = np.uint64(1)
+    pi_state = np.zeros(pi_locs.shape[0], dtype=np.uint8)
     for t in range(clocks):
+        row = good[t]
         for k in range(change_start[t], change_start[t + 1]):
-            val[pi_locs[change_pi[k]]] = change_value[k]
-        for r in range(kind.shape[0]):
-            op = kind[r]
-            a = val[in_a[r]]
-            b = val[in_b[r]]
+            pi_state[change_pi[k]] = change_value[k]
+        for p in range(pi_locs.shape[0]):
+            if pi_state[p]:
+                x = pi_locs[p]
+                row[x >> 6] |= one << np.uint64(x & 63)
+        if t > 0:
+            previous = good[t - 1]
+            for k in range(ff_q.shape[0]):
+                x = ff_d[k]
+                if (previous[x >> 6] >> np.uint64(x & 63)) & one:
+                    x = ff_q[k]
+                    row[x >> 6] |= one << np.uint64(x & 63)
+        for r in range(table.shape[0]):
+            op = table[r, ROW_KIND]
+            x = table[r, ROW_A]
+            a = (row[x >> 6] >> np.uint64(x & 63)) & one
+            x = table[r, ROW_B]
+            b = (row[x >> 6] >> np.uint64(x & 63)) & one
             if op == OP_BUF1:
                 v = a
             elif op == OP_INV1:
-                v = 1 - a
+                v = a ^ one
             elif op == OP_AND2:
                 v = a & b
             elif op == OP_NAND2:
-                v = 1 - (a & b)
+                v = (a & b) ^ one
             elif op == OP_OR2:
                 v = a | b
             elif op == OP_NOR2:
-                v = 1 - (a | b)
+                v = (a | b) ^ one
             elif op == OP_XOR2:
                 v = a ^ b
             elif op == OP_XNOR2:
-                v = 1 - (a ^ b)
+                v = a ^ b ^ one
             elif op == OP_MUX21:
-                v = b if val[in_s[r]] else a
+                x = table[r, ROW_S]
+                v = b if (row[x >> 6] >> np.uint64(x & 63)) & one else a
             else:
                 raise ValueError('unknown primitive')
-            val[out_loc[r]] = v
-        row = good[t >> 6]
-        bit = np.uint64(1) << np.uint64(t & 63)
-        for loc in range(loc_count):
-            if val[loc]:
-                row[loc] |= bit
-        for k in range(ff_q.shape[0]):
-            state[k] = val[ff_d[k]]
-        for k in range(ff_q.shape[0]):
-            val[ff_q[k]] = state[k]
+            if v:
+                x = table[r, ROW_OUT]
+                row[x >> 6] |= one << np.uint64(x & 63)
     return good
 
 
 @numba.njit(cache=True, inline='always')
-def _push(r, level_of, level_start, bucket, bucket_count, scheduled):
+def _word(row, diff, mark, x):
+    """Faulty values of the 64 machines at one location."""
+    zero = np.uint64(0)
+    one = np.uint64(1)
+    shift = np.uint64(x & 63)
+    v = zero - ((row[x >> 6] >> shift) & one)
+    if (mark[x >> 6] >> shift) & one:
+        v ^= diff[x]
+    return v
+
+
+@numba.njit(cache=True, inline='always')
+def _push(r, table, level_start, bucket, bucket_count, scheduled):
     if scheduled[r] == 0:
         scheduled[r] = 1
-        lv = level_of[r]
+        lv = table[r, ROW_LEVEL]
         bucket[level_start[lv] + bucket_count[lv]] = r
         bucket_count[lv] += 1
         return lv
@@ -207,15 +231,16 @@ def _push(r, level_of, level_start, bucket, bucket_count, scheduled):
 
 
 @numba.njit(cache=True)
-def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, level_start,
-              fan_start, fan_rows, cap_start, cap_flops, obs_start, obs_terms, ff_q, ff_d,
-              slot_of, and_mask, or_mask, slot_loc, site_rows, site_flops, flop_slot,
-              state_flop, state_diff, nstate, sample, t_kind, t_xor, t_gate, t_gate_n,
-              t_good, alive, detected_at, diff, scheduled, bucket, bucket_count, touched,
-              cap_list, term_dirty, dirty_list, new_flop, new_diff, stats):
+def run_group(first, last, good, table, level_start, fan_start, fan_rows, cap_start, cap_flops,
+              obs_start, obs_terms, ff_q, ff_d, row_fault, slot_of, and_mask, or_mask, slot_loc,
+              site_rows, site_flops, flop_slot, state_flop, state_diff, nstate, sample, t_kind,
+              t_xor, t_gate, t_gate_n, t_good, alive, detected_at, diff, mark, scheduled,
+              bucket, bucket_count, touched, cap_list, term_dirty, dirty_list, new_flop,
+              new_diff, stats):
     """Runs 64 faulty machines from first to last as differences from the good machine.
 
-    Only gates with a differing input are evaluated, in level order. Returns the number of
+    Only gates with a differing input or a fault site are evaluated, in level order. A
+    location's difference is valid where its bit in mark is set. Returns the number of
     flip-flops left with a difference (in state_flop and state_diff) and the live faults.
     """
     zero = np.uint64(0)
@@ -224,15 +249,15 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
     for t in range(first, last):
         if alive == zero:
             break
-        row = good[t >> 6]
-        shift = np.uint64(t & 63)
+        row = good[t]
 
         # Without a flip-flop difference, a clock in which no fault site differs from its
         # stuck value leaves every machine equal to the good one.
         if nstate == 0:
             excited = zero
             for p in range(slot_loc.shape[0]):
-                if (row[slot_loc[p]] >> shift) & one:
+                x = slot_loc[p]
+                if (row[x >> 6] >> np.uint64(x & 63)) & one:
                     excited |= ~and_mask[p]
                 else:
                     excited |= or_mask[p]
@@ -243,27 +268,28 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
         ndirty = 0
         low = levels
         high = -1
+        stats[1] += 1
+        stats[2] += nstate
 
         # Flip-flop differences and fault sites
         for k in range(nstate):
-            loc = ff_q[state_flop[k]]
-            diff[loc] = state_diff[k]
-            touched[count] = loc
+            x = ff_q[state_flop[k]]
+            diff[x] = state_diff[k]
+            mark[x >> 6] |= one << np.uint64(x & 63)
+            touched[count] = x
             count += 1
-            for e in range(fan_start[loc], fan_start[loc + 1]):
-                lv = _push(fan_rows[e], level_of, level_start, bucket, bucket_count, scheduled)
+            for e in range(fan_start[x], fan_start[x + 1]):
+                lv = _push(fan_rows[e], table, level_start, bucket, bucket_count, scheduled)
                 if lv >= 0:
                     low = min(low, lv)
                     high = max(high, lv)
         for k in range(site_rows.shape[0]):
-            lv = _push(site_rows[k], level_of, level_start, bucket, bucket_count, scheduled)
+            lv = _push(site_rows[k], table, level_start, bucket, bucket_count, scheduled)
             if lv >= 0:
                 low = min(low, lv)
                 high = max(high, lv)
 
         # Gates in level order
-        stats[1] += 1
-        stats[2] += nstate
         lv = low
         while lv <= high:
             base = level_start[lv]
@@ -271,22 +297,23 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
             for i in range(bucket_count[lv]):
                 r = bucket[base + i]
                 scheduled[r] = 0
-                op = kind[r]
-                x = in_a[r]
-                a = (zero - ((row[x] >> shift) & one)) ^ diff[x]
-                p = slot_of[4 * r]
-                if p >= 0:
-                    a = (a & and_mask[p]) | or_mask[p]
+                op = table[r, ROW_KIND]
+                faulty = row_fault[r] != 0
+                a = _word(row, diff, mark, table[r, ROW_A])
+                if faulty:
+                    p = slot_of[4 * r]
+                    if p >= 0:
+                        a = (a & and_mask[p]) | or_mask[p]
                 if op == OP_BUF1:
                     v = a
                 elif op == OP_INV1:
                     v = ~a
                 else:
-                    x = in_b[r]
-                    b = (zero - ((row[x] >> shift) & one)) ^ diff[x]
-                    p = slot_of[4 * r + 1]
-                    if p >= 0:
-                        b = (b & and_mask[p]) | or_mask[p]
+                    b = _word(row, diff, mark, table[r, ROW_B])
+                    if faulty:
+                        p = slot_of[4 * r + 1]
+                        if p >= 0:
+                            b = (b & and_mask[p]) | or_mask[p]
                     if op == OP_AND2:
                         v = a & b
                     elif op == OP_OR2:
@@ -294,12 +321,12 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
                     elif op == OP_XOR2:
                         v = a ^ b
                     elif op == OP_MUX21:
-                        x = in_s[r]
-                        s = (zero - ((row[x] >> shift) & one)) ^ diff[x]
-                        p = slot_of[4 * r + 2]
-                        if p >= 0:
-                            s = (s & and_mask[p]) | or_mask[p]
-                        v = (a & ~s) | (b & s)
+                        c = _word(row, diff, mark, table[r, ROW_S])
+                        if faulty:
+                            p = slot_of[4 * r + 2]
+                            if p >= 0:
+                                c = (c & and_mask[p]) | or_mask[p]
+                        v = (a & ~c) | (b & c)
                     elif op == OP_NAND2:
                         v = ~(a & b)
                     elif op == OP_NOR2:
@@ -308,17 +335,19 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
                         v = ~(a ^ b)
                     else:
                         raise ValueError('unknown primitive')
-                p = slot_of[4 * r + 3]
-                if p >= 0:
-                    v = (v & and_mask[p]) | or_mask[p]
-                o = out_loc[r]
-                d = v ^ (zero - ((row[o] >> shift) & one))
+                if faulty:
+                    p = slot_of[4 * r + 3]
+                    if p >= 0:
+                        v = (v & and_mask[p]) | or_mask[p]
+                o = table[r, ROW_OUT]
+                d = v ^ (zero - ((row[o >> 6] >> np.uint64(o & 63)) & one))
                 if d != zero:
                     diff[o] = d
+                    mark[o >> 6] |= one << np.uint64(o & 63)
                     touched[count] = o
                     count += 1
                     for e in range(fan_start[o], fan_start[o + 1]):
-                        nl = _push(fan_rows[e], level_of, level_start, bucket, bucket_count,
+                        nl = _push(fan_rows[e], table, level_start, bucket, bucket_count,
                                    scheduled)
                         if nl > high:
                             high = nl
@@ -334,7 +363,7 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
             bucket_count[lv] = 0
             lv += 1
 
-        # Signature inputs of the terms that saw a difference
+        # Record MISR terms that saw a difference
         if ndirty > 0:
             found = zero
             for n in range(ndirty):
@@ -347,13 +376,13 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
                     x = t_xor[j, m]
                     if x < 0:
                         break
-                    acc ^= (zero - ((row[x] >> shift) & one)) ^ diff[x]
+                    acc ^= _word(row, diff, mark, x)
                 x = t_gate[j]
                 if x >= 0:
-                    acc &= (zero - ((row[x] >> shift) & one)) ^ diff[x]
+                    acc &= _word(row, diff, mark, x)
                 x = t_gate_n[j]
                 if x >= 0:
-                    acc &= ~((zero - ((row[x] >> shift) & one)) ^ diff[x])
+                    acc &= ~_word(row, diff, mark, x)
                 found |= acc ^ (zero - np.uint64(t_good[t, j]))
             found &= alive
             if found != zero:
@@ -368,11 +397,11 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
         # Clock edge
         nnew = 0
         for n in range(ncap):
-            loc = cap_list[n]
-            d = diff[loc] & alive
+            x = cap_list[n]
+            d = diff[x] & alive
             if d == zero:
                 continue
-            for e in range(cap_start[loc], cap_start[loc + 1]):
+            for e in range(cap_start[x], cap_start[x + 1]):
                 f = cap_flops[e]
                 if flop_slot[f] < 0:
                     new_flop[nnew] = f
@@ -380,23 +409,23 @@ def run_group(first, last, good, kind, out_loc, in_a, in_b, in_s, level_of, leve
                     nnew += 1
         for k in range(site_flops.shape[0]):
             f = site_flops[k]
-            loc = ff_d[f]
-            g = zero - ((row[loc] >> shift) & one)
+            x = ff_d[f]
+            g = zero - ((row[x >> 6] >> np.uint64(x & 63)) & one)
             p = flop_slot[f]
-            v = ((g ^ diff[loc]) & and_mask[p]) | or_mask[p]
+            v = (_word(row, diff, mark, x) & and_mask[p]) | or_mask[p]
             d = (v ^ g) & alive
             if d != zero:
                 new_flop[nnew] = f
                 new_diff[nnew] = d
                 nnew += 1
         for n in range(count):
-            diff[touched[n]] = zero
+            x = touched[n]
+            mark[x >> 6] = zero
         for n in range(nnew):
             state_flop[n] = new_flop[n]
             state_diff[n] = new_diff[n]
         nstate = nnew
     return nstate, alive
-
 
 # NETLIST
 class Group:
@@ -961,6 +990,9 @@ class EventModel:
         pairs_row = np.concatenate([np.flatnonzero(used) for _, used in readers])
         pairs = np.unique(np.stack([pairs_loc, pairs_row], axis=1), axis=0)
         self.fan_start, self.fan_rows = csr(pairs[:, 0], pairs[:, 1], self.loc_count)
+        self.table = np.ascontiguousarray(np.stack(
+            [self.kind, self.in_a, self.in_b, self.in_s, self.out_loc, self.level_of], axis=1),
+            dtype=np.int32)
         io_count = len(circuit.io_nodes)
         flops = range(io_count, len(circuit.s_nodes))
         self.ff_q = np.array([locs[model.ppi_offset + i] for i in flops], dtype=np.int32)
@@ -1000,16 +1032,15 @@ class EventModel:
         self.setup_seconds = time.time() - started
 
         started = time.time()
-        self.good = good_values(self.kind, self.out_loc, self.in_a, self.in_b, self.in_s,
-                                self.pi_locs, stimulus.change_start, stimulus.change_pi,
-                                stimulus.change_value, self.ff_q, self.ff_d, self.loc_count,
-                                stimulus.clocks)
+        self.good = good_values(self.table, self.pi_locs, stimulus.change_start,
+                                stimulus.change_pi, stimulus.change_value, self.ff_q, self.ff_d,
+                                self.loc_count, stimulus.clocks)
         self.good_seconds = time.time() - started
 
     def bits(self, loc):
         """Good value of one location at every clock."""
-        words = np.ascontiguousarray(self.good[:, loc])
-        return np.unpackbits(words.view(np.uint8), bitorder='little')[:self.stimulus.clocks]
+        words = self.good[:, loc >> 6]
+        return ((words >> np.uint64(loc & 63)) & np.uint64(1)).astype(np.uint8)
 
     def term_values(self, j):
         acc = np.zeros(self.stimulus.clocks, dtype=np.uint8)
@@ -1069,6 +1100,8 @@ class EventWorker:
         self.slot_of = np.full(4 * rows, -1, dtype=np.int32)
         self.flop_slot = np.full(flops, -1, dtype=np.int32)
         self.diff = np.zeros(model.loc_count, dtype=np.uint64)
+        self.mark = np.zeros((model.loc_count + 63) // 64, dtype=np.uint64)
+        self.row_fault = np.zeros(rows, dtype=np.uint8)
         self.scheduled = np.zeros(rows, dtype=np.uint8)
         self.bucket = np.zeros(rows, dtype=np.int32)
         self.bucket_count = np.zeros(len(model.level_start) - 1, dtype=np.int32)
@@ -1127,6 +1160,7 @@ class EventWorker:
         for (kind, index), slot in taken.items():
             if kind == 'slot':
                 self.slot_of[index] = slot
+                self.row_fault[index // 4] = 1
             else:
                 self.flop_slot[index] = slot
 
@@ -1146,19 +1180,19 @@ class EventWorker:
         detected_at = np.full(64, -1, dtype=np.int64)
         try:
             nstate, alive = run_group(
-                first, last, model.good, model.kind, model.out_loc, model.in_a, model.in_b,
-                model.in_s, model.level_of, model.level_start, model.fan_start, model.fan_rows,
-                model.cap_start, model.cap_flops, model.obs_start, model.obs_terms, model.ff_q,
-                model.ff_d, self.slot_of, and_mask, or_mask, slot_loc, site_rows, site_flops,
-                self.flop_slot, state_flop, state_diff, nstate, model.sample, model.t_kind,
-                model.t_xor, model.t_gate, model.t_gate_n, model.runner.good, alive,
-                detected_at, self.diff, self.scheduled, self.bucket, self.bucket_count,
-                self.touched, self.cap_list, self.term_dirty, self.dirty_list, self.new_flop,
-                self.new_diff, self.stats)
+                first, last, model.good, model.table, model.level_start, model.fan_start,
+                model.fan_rows, model.cap_start, model.cap_flops, model.obs_start,
+                model.obs_terms, model.ff_q, model.ff_d, self.row_fault, self.slot_of, and_mask,
+                or_mask, slot_loc, site_rows, site_flops, self.flop_slot, state_flop, state_diff,
+                nstate, model.sample, model.t_kind, model.t_xor, model.t_gate, model.t_gate_n,
+                model.runner.good, alive, detected_at, self.diff, self.mark, self.scheduled,
+                self.bucket, self.bucket_count, self.touched, self.cap_list, self.term_dirty,
+                self.dirty_list, self.new_flop, self.new_diff, self.stats)
         finally:
             for (kind, index), _ in taken.items():
                 if kind == 'slot':
                     self.slot_of[index] = -1
+                    self.row_fault[index // 4] = 0
                 else:
                     self.flop_slot[index] = -1
 
