@@ -3,6 +3,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 tb_dir="$root/dv/unit/bist"
+source "$root/dv/coverage/coverage.sh"
 seeds=${SEEDS:-"1 2"}
 builds=${BUILDS:-"large small"}
 
@@ -20,7 +21,7 @@ build() {
   local dir="$root/build/bist-$name"
   mkdir -p "$dir"
   # shellcheck disable=SC2086
-  verilator --binary --timing -j 1 --assert \
+  verilator $coverage_flags --binary --timing -j 1 --assert \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-SYMRSVDWORD \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0" \
@@ -42,7 +43,7 @@ run_one() {
   local dir="$root/build/bist-$name"
   local log="$dir/$test-$seed.log"
   if timeout 600 "$dir/tb_bist" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +test="$test" +seed="$seed" >"$log" 2>&1 &&
+    +test="$test" +seed="$seed" $(coverage_file "bist-$name-$test-$seed") >"$log" 2>&1 &&
     grep -q "TEST PASSED" "$log" && ! grep -q "%Error" "$log"; then
     passed=$((passed + 1))
   else

@@ -2,6 +2,7 @@
 set -u
 cd "$(dirname "$0")/../../.."
 root=$(pwd)
+source dv/coverage/coverage.sh
 long=${LONG:-0}  # 1 for the full list and lengths
 # The default list keeps the corner cases of the specification
 short="uart_random:1 spi_random:1 boundary:1 period8:1 period_max:1 can_frames:1 can_error:1
@@ -23,7 +24,7 @@ build_one() {
   IFS=: read -r name spc lanes <<<"$1"
   dir="$root/build/bitrec-$name"
   mkdir -p "$dir"
-  verilator --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
+  verilator $coverage_flags --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1 \
     --x-assign unique --x-initial unique \
     -GSPC="$spc" -GDECISION_LANES="$lanes" \
     -Irtl --top-module tb_bitrec --Mdir "$dir/obj" -o tb_bitrec \
@@ -37,7 +38,7 @@ run_one() {
   dir="$root/build/bitrec-$name"
   log="$dir/$test-$seed.log"
   if "$dir/obj/tb_bitrec" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 $plusargs >"$log" 2>&1 && grep -q "^PASS" "$log"; then
+      +verilator+rand+reset+2 $plusargs $(coverage_file "bitrec-$name-$test-$seed") >"$log" 2>&1 && grep -q "^PASS" "$log"; then
     echo "pass $name $test $seed"
   else
     echo "FAIL $name $test $seed (see $log)"

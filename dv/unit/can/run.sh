@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/coverage.sh
 
 seeds=(1 2 3 4)
 frames=600
@@ -11,7 +12,7 @@ failed=0
 build_one() {
   local name=$1 spc=$2 lanes=$3
   mkdir -p "build/can-$name"
-  verilator --binary --timing --assert -j 1 -Wno-fatal \
+  verilator $coverage_flags --binary --timing --assert -j 1 -Wno-fatal \
     --x-assign unique --x-initial unique \
     -GSPC="$spc" -GDECISION_LANES="$lanes" \
     -Irtl -Mdir "build/can-$name/obj" --top-module tb_can \
@@ -40,7 +41,7 @@ for build in large small; do
   for seed in "${seeds[@]}"; do
     log="$dir/seed$seed.log"
     if "$dir/obj/Vtb_can" +verilator+seed+"$seed" +verilator+rand+reset+2 +frames="$frames" \
-        >"$log" 2>&1 && grep -q "tb_can PASS" "$log"; then
+        $(coverage_file "can-$build-$seed") >"$log" 2>&1 && grep -q "tb_can PASS" "$log"; then
       passed=$((passed + 1))
       echo "$build seed $seed: pass"
     else

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/coverage.sh
 
 seeds=(1 2 3 4)
 phases=100
@@ -15,7 +16,7 @@ build_one() {
   local build=$1 params=$2 dir="build/dec-$1"
   mkdir -p "$dir"
   rm -f "$dir"/seed*.log
-  verilator --binary --timing --assert -j 1 -Wno-fatal \
+  verilator $coverage_flags --binary --timing --assert -j 1 -Wno-fatal \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --x-assign unique --x-initial unique \
     -Irtl -Mdir "$dir/obj" --top-module tb_dec $params \
@@ -29,7 +30,7 @@ build_one() {
 run_seed() {
   local build=$1 seed=$2 log="build/dec-$1/seed$2.log"
   "build/dec-$build/obj/Vtb_dec" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    +phases="$phases" +i2c_address_stops +lin_idle_markers >"$log" 2>&1 && grep -q "tb_bitrec_i2c PASS" "$log" \
+    +phases="$phases" +i2c_address_stops +lin_idle_markers $(coverage_file "dec-$build-$seed") >"$log" 2>&1 && grep -q "tb_bitrec_i2c PASS" "$log" \
     && grep -q "tb_dec PASS" "$log"
   echo $? >"$status_dir/run-$build-$seed"
 }

@@ -3,6 +3,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root" || exit 1
+source dv/coverage/coverage.sh
 
 rtl="dv/unit/front/waivers.vlt rtl/lvt_pkg.sv rtl/lvt_rst_sync.sv rtl/lvt_front_scan.sv rtl/lvt_glitch.sv rtl/lvt_qualifier.sv rtl/lvt_front.sv"
 tb="dv/unit/front/tb_front_pkg.sv dv/unit/front/tb_front.sv"
@@ -43,7 +44,7 @@ build() {
   local dir="build/front-$build"
   mkdir -p "$dir"
   # shellcheck disable=SC2086
-  verilator --binary --timing --assert -j 1 -Wno-fatal -Irtl --top-module tb_front \
+  verilator $coverage_flags --binary --timing --assert -j 1 -Wno-fatal -Irtl --top-module tb_front \
     --x-assign unique --x-initial unique $params -GCLOCKS="$clocks" \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0" \
     -Mdir "$dir" -o Vtb_front $rtl $tb > "$dir/build.log" 2>&1
@@ -65,7 +66,7 @@ for build in large small; do
   fi
   for seed in $seeds; do
     log="$dir/seed$seed.log"
-    "$dir/Vtb_front" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" > "$log" 2>&1
+    "$dir/Vtb_front" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(coverage_file "front-$build-$seed") > "$log" 2>&1
     code=$?
     grep '^front test' "$log"
     if [ $code -eq 0 ] && grep -qx 'PASS' "$log" && ! grep -q 'Assertion failed\|%Error' "$log"; then

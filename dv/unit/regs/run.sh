@@ -2,6 +2,7 @@
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 cd "$root"
+source dv/coverage/coverage.sh
 
 declare -A counts=(
   [large]="16 16 4 8 4 2 8 3"
@@ -27,7 +28,7 @@ build_tb() {
     shift
   done
   mkdir -p "$dir"
-  verilator --binary --timing --assert -j 1 --x-assign unique --x-initial unique \
+  verilator $coverage_flags --binary --timing --assert -j 1 --x-assign unique --x-initial unique \
     --timescale 1ns/1ps $waivers --top-module tb_regs $params -Irtl \
     --Mdir "$dir/obj" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     rtl/lvt_pkg.sv rtl/lvt_regs_pkg.sv rtl/lvt_regs_check.sv rtl/lvt_regs_cfg.sv \
@@ -82,11 +83,11 @@ for build in $builds; do
     continue
   fi
   run_test "regs $build" "$dir/run.log" \
-    "$dir/obj/Vtb_regs" +verilator+rand+reset+2 +verilator+seed+$seed
+    "$dir/obj/Vtb_regs" +verilator+rand+reset+2 +verilator+seed+$seed $(coverage_file "regs-$build")
   if [ -s build/regs-header/$build.txt ]; then
     run_test "header $build" "$dir/header.log" \
       "$dir/obj/Vtb_regs" +verilator+rand+reset+2 +verilator+seed+$seed \
-      +HEADER=build/regs-header/$build.txt
+      +HEADER=build/regs-header/$build.txt $(coverage_file "regs-$build-header")
   else
     echo "header $build: no register table"
     failed=$((failed + 1))

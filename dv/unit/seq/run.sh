@@ -3,6 +3,7 @@
 # LONG=1 adds a counter run to its full limit of 2^24 events in the large build.
 set -u
 cd "$(dirname "$0")/../../.."
+source dv/coverage/coverage.sh
 
 build_root="${1:-build}"
 seeds="1 2 3"
@@ -25,7 +26,7 @@ build() {
   local dir="$build_root/seq-$1"
   mkdir -p "$dir"
   # shellcheck disable=SC2046
-  verilator --binary --timing --assert -j 1 -Wno-fatal --unroll-count 4 \
+  verilator $coverage_flags --binary --timing --assert -j 1 -Wno-fatal --unroll-count 4 \
     --x-assign unique --x-initial unique \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -Irtl -Mdir "$dir/obj" --top-module tb_seq $(params_of "$1") \
@@ -56,7 +57,7 @@ for build in large small; do
   for seed in $seeds; do
     log="$dir/seed$seed.log"
     if "$dir/obj/Vtb_seq" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-        +configs="$configs" +words="$words" >"$log" 2>&1 && grep -q "tb_seq PASS" "$log"; then
+        +configs="$configs" +words="$words" $(coverage_file "seq-$build-$seed") >"$log" 2>&1 && grep -q "tb_seq PASS" "$log"; then
       passed=$((passed + 1))
       echo "$build seed $seed: pass ($(grep -m1 'words checked' "$log"))"
     else
@@ -70,7 +71,7 @@ if [ "${LONG:-0}" = 1 ]; then
   log="$build_root/seq-large/full_count.log"
   long_start=$(date +%s)
   if [ "$large_status" -eq 0 ] && "$build_root/seq-large/obj/Vtb_seq" +verilator+seed+1 \
-      +configs=0 +full_count >"$log" 2>&1 && grep -q "tb_seq PASS" "$log"; then
+      +configs=0 +full_count $(coverage_file seq-large-full) >"$log" 2>&1 && grep -q "tb_seq PASS" "$log"; then
     passed=$((passed + 1))
     echo "large full count: pass in $(($(date +%s) - long_start)) s ($(grep -m1 'full count' "$log"))"
   else

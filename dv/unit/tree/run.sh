@@ -3,6 +3,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 tb_dir="$root/dv/unit/tree"
+source "$root/dv/coverage/coverage.sh"
 words=${WORDS:-4000}
 seeds=${SEEDS:-"1 2 3"}
 directed="and_one_slot and_two_slots abort range_early can_format i2c_format multi_byte can_range_bounds"
@@ -24,7 +25,7 @@ build() {
   local dir="$root/build/tree-$name"
   mkdir -p "$dir"
   # shellcheck disable=SC2086
-  verilator --binary --timing -j 1 --assert \
+  verilator $coverage_flags --binary --timing -j 1 --assert \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-SYMRSVDWORD \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0" \
@@ -43,7 +44,7 @@ run_one() {
   local dir="$root/build/tree-$name"
   local log="$dir/$test-$seed.log"
   if "$dir/tb_tree" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +test="$test" +seed="$seed" +words="$words" >"$log" 2>&1 &&
+    +test="$test" +seed="$seed" +words="$words" $(coverage_file "tree-$name-$test-$seed") >"$log" 2>&1 &&
     grep -q "TEST PASSED" "$log" && ! grep -q "%Error" "$log"; then
     passed=$((passed + 1))
   else
