@@ -19,7 +19,7 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 export CCACHE_MAXSIZE := 4G
 endif
 
-.PHONY: ci lint elab test test-long mutants mutants-ci
+.PHONY: ci lint elab test test-long mutants mutants-ci coverage
 
 # JOB TIMES
 # timed runs a job and writes its wall, user and system seconds to $(2). Every
@@ -55,10 +55,20 @@ $(LOGS)/xcheck.status:
 	  echo $$? > $@
 
 $(LOGS)/%.status:
-	@$(call timed,bash dv/unit/$*/run.sh > $(LOGS)/$*.log 2>&1,$(LOGS)/$*.time); \
+	@$(call timed,$(unit_coverage) bash dv/unit/$*/run.sh > $(LOGS)/$*.log 2>&1,$(LOGS)/$*.time); \
 	  echo $$? > $@
 
 include dv/dv.mk
+
+# COVERAGE
+# With COVERAGE=1 every unit and top-level run of the test jobs writes its own
+# coverage file, and the report merges them. Mutant copies must never measure,
+# so COVERAGE stays out of the environment of the jobs.
+unexport COVERAGE
+unit_coverage = $(if $(filter 1,$(COVERAGE)),LVT_COVERAGE=$(CURDIR)/$(COVERAGE_DIR))
+COVERAGE_SUITES := $(BUILDS:%=top-%) $(UNITS)
+report_coverage = python3 dv/coverage/report.py $(COVERAGE_DIR) --suites "$(COVERAGE_SUITES)" \
+  > $(LOGS)/coverage.log 2>&1 || status=1; cat $(LOGS)/coverage.log
 
 # Make starts ready jobs in list order but, once it has passed a job that
 # waits for another, comes back to it only after starting the rest of the
@@ -103,7 +113,7 @@ cpu_seconds = awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/)
 # and then prints them in a fixed order.
 run_jobs = mkdir -p $(LOGS) build/mutants; rm -f $(filter %.status %.result,$(1)) $(TB_RESULTS) \
   $(RUN_DIR)/*.result.line $(RUN_DIR)/*.metric build/mutants/base-*.result; \
-  $(MAKE) --no-print-directory -j $(JOBS) -k $(1) > $(LOGS)/jobs.log 2>&1; status=0
+  $(MAKE) --no-print-directory -j $(JOBS) -k COVERAGE=$(COVERAGE) $(1) > $(LOGS)/jobs.log 2>&1; status=0
 
 lint:
 	@$(call run_jobs,$(BUILDS:%=$(LOGS)/lint-%.status)); $(report_lint); exit $$status
@@ -122,11 +132,17 @@ mutants-ci: export MUTANT_GATE := 1
 mutants-ci:
 	@$(call run_jobs,$(MUTANT_SUITES) $(MUTANT_JOBS)); $(report_mutants); exit $$status
 
+# The test suites run once, with coverage on
+coverage: COVERAGE := 1
+coverage:
+	@rm -rf $(COVERAGE_DIR); $(call run_jobs,$(TEST_JOBS)); $(report_test); $(report_coverage); exit $$status
+
 # In ci each unit's mutant rows start once that unit's own suite has passed.
 ci: export MUTANT_GATE := 1
+ci: COVERAGE := 1
 ci:
-	@start=$$(date +%s); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS) $(MUTANT_JOBS)); \
-	$(report_lint); $(report_elab); $(report_test); $(report_mutants); \
+	@start=$$(date +%s); rm -rf $(COVERAGE_DIR); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS) $(MUTANT_JOBS)); \
+	$(report_lint); $(report_elab); $(report_test); $(report_coverage); $(report_mutants); \
 	times > $(LOGS)/ci.cpu; \
 	echo "ci: $$(( $$(date +%s) - start )) s with $(JOBS) jobs, $$($(cpu_seconds) $(LOGS)/ci.cpu) s of CPU," \
 	  "load average $$(cut -d' ' -f1 /proc/loadavg) at the end"; exit $$status

@@ -20,6 +20,23 @@ VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(T
 
 TB_BINARIES := build/tb-large/Vtb_top build/tb-small/Vtb_top
 
+# COVERAGE
+# With COVERAGE=1 the testbench measures the lines and branches of rtl/ and the
+# covergroups, and every run leaves its own file in COVERAGE_DIR. A change of
+# flags rebuilds the testbench, because an instrumented binary writes a file
+# at every exit.
+COVERAGE ?= 0
+COVERAGE_DIR ?= build/coverage
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
+endif
+
+build/tb-%/flags: FORCE
+	@mkdir -p $(@D)
+	@echo '$(VFLAGS)' | cmp -s - $@ || echo '$(VFLAGS)' > $@
+
+.PHONY: FORCE
+
 # RUN LIST
 # Lines without comments or blanks, numbered from 1. The random runs with
 # thousands of frames take longest, so their results come first in TB_RESULTS
@@ -34,12 +51,12 @@ $(foreach entry,$(TB_ENTRIES),$(eval \
 
 .DELETE_ON_ERROR:
 
-build/tb-large/Vtb_top: $(TB_DEPENDS)
+build/tb-large/Vtb_top: $(TB_DEPENDS) build/tb-large/flags
 	@mkdir -p $(@D)
 	@$(call timed,$(VERILATOR) $(VFLAGS) --Mdir $(@D) -f rtl/large.f $(TB_SOURCES) \
 	  > $(@D)/build.log 2>&1,$(@D)/build.time) || { tail -30 $(@D)/build.log; exit 1; }
 
-build/tb-small/Vtb_top: $(TB_DEPENDS)
+build/tb-small/Vtb_top: $(TB_DEPENDS) build/tb-small/flags
 	@mkdir -p $(@D)
 	@$(call timed,$(VERILATOR) $(VFLAGS) +define+LVT_BUILD_SMALL --Mdir $(@D) \
 	  -f rtl/small.f $(TB_SOURCES) > $(@D)/build.log 2>&1,$(@D)/build.time) \
@@ -49,9 +66,11 @@ $(RUN_DIR)/%.result:
 	@mkdir -p $(@D)
 	@line="$$(grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$$' $(LIST) | sed -n '$*p')"; \
 	set -- $$line; name=$$1; build=$$2; seed=$$3; shift 3; \
-	log=$(RUN_DIR)/$$name-$$build-$$seed.log; TIMEFORMAT='%R %U'; \
+	log=$(RUN_DIR)/$$name-$$build-$$seed.log; TIMEFORMAT='%R %U'; cover=; \
+	if [ "$(COVERAGE)" = 1 ]; then mkdir -p $(COVERAGE_DIR); cover=top-$$build-$*-$$name-$$seed.dat; \
+	  echo $$cover >> $(COVERAGE_DIR)/expected.list; cover=+verilator+coverage+file+$(COVERAGE_DIR)/$$cover; fi; \
 	if [ -x build/tb-$$build/Vtb_top ] && { time build/tb-$$build/Vtb_top +TEST=$$name +SEED=$$seed \
-	  +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; } 2> $@.time \
+	  +verilator+seed+$$seed +verilator+rand+reset+2 $$cover "$$@" > $$log 2>&1; } 2> $@.time \
 	  && grep -q "^PASS $$name" $$log; then result=PASS; else result=FAIL; fi; \
 	printf '%s %-20s %-6s seed %-5s %6ss  %s\n' $$result $$name $$build $$seed \
 	  "$$(cut -d' ' -f1 $@.time 2>/dev/null)" $$log > $@.line; \
