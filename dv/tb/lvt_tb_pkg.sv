@@ -2677,6 +2677,8 @@ package lvt_tb_pkg;
   endclass
 
   // ENVIRONMENT
+  `include "lvt_tb_cover.svh"
+
   class lvt_env;
     virtual lvt_tb_if vif;
     lvt_build_t build;
@@ -2688,6 +2690,7 @@ package lvt_tb_pkg;
     lvt_acq_memory acq;
     lvt_bus_gen gens[$];
     lvt_config configuration;
+    lvt_cover cover_points;
 
     longint unsigned clock;
     longint unsigned max_clocks;
@@ -2718,6 +2721,7 @@ package lvt_tb_pkg;
       apb = new(vif);
       scoreboard = new(build);
       acq = new();
+      cover_points = new(build);
       verbose = $test$plusargs("VERBOSE");
     endfunction
 
@@ -2768,6 +2772,7 @@ package lvt_tb_pkg;
         end
         scoreboard.check_clock(clock, vif.trigger, vif.record);
       end
+      cover_points.clock(in_reset, scoreboard.words, vif.trigger, vif.record, scoreboard.model);
       if (reset_request) begin
         #2;
         vif.rst_ni = 1'b0;
@@ -2822,6 +2827,7 @@ package lvt_tb_pkg;
       if (!req.slverr) image.write({req.addr[11:2], 2'b00}, req.data, req.strb);
       if ({req.addr[11:2], 2'b00} != AddrCtrl || !req.strb[0] || req.slverr) return;
       if (verbose) $display("clock %0d: CTRL write 0x%0h", clock, req.data);
+      cover_points.ctrl(req.data[1:0], scoreboard.model.arm_state(), image, clock);
       if (req.data[1]) begin
         scoreboard.disarm(clock);
         disarms++;
