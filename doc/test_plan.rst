@@ -413,6 +413,96 @@ regs         reset values, access types, PSTRB, back-to-back transfers, unmapped
              instance, field ids)
 ===========  ==============================================================================
 
+Coverage
+--------
+
+``make coverage`` runs the unit suites and the top-level list of both builds
+once, with Verilator's line coverage (``--coverage-line``) and the covergroups
+(``--coverage-user``) built in, and ``make ci`` does the same in its only test
+pass. Each run writes a coverage file of its own to ``build/coverage`` and adds
+its name to ``build/coverage/expected.list``. ``dv/coverage/report.py`` merges
+the files with ``verilator_coverage --write`` and reports the files of
+``rtl/``. The testbench, the model and the simulator library are not
+instrumented (``dv/coverage/coverage.vlt``).
+
+The counts of a point are summed over instances, builds and runs, per file,
+line, column and kind, so a parameter branch that only one build takes is
+covered by that build.
+
+- A line is a source line of a statement block that Verilator counts. It is
+  covered when one of the blocks that hold it ran.
+- A branch is an arm of an ``if``, with the implied ``else`` of an ``if``
+  without one, an item of a ``case``, or an arm of a ``?:``.
+
+We do not use the branch lines of ``verilator_coverage --write-info``, because
+they appear only where a line carries more than one point, and once per
+instance.
+
+The report prints the lines and branches of every file and the total, the
+exclusions with the points each one removed, and every covergroup bin with its
+hits, and it lists the missed lines and branches in
+``build/coverage/uncovered.txt``. It fails below 90% of lines or 90% of
+branches in total, on a covergroup bin with no hit, on a run that left no
+coverage file, on a suite without any file, on a line of a coverage file that
+it cannot parse, and on an exclusion that matches no source line.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``. Each names the file,
+the source lines by a regular expression or a range between two expressions,
+optionally the kind of point, and the reason, so an exclusion follows its
+code when lines move.
+
+The cover points are covergroups in ``dv/tb/lvt_tb_cover.svh``, sampled on the
+testbench side. The configuration groups take every ARM write from the shadow
+image it commits, and count only what the commit uses: slots that are not
+OFF, enabled comparators, enabled branches of the build's states, the
+counters and timers that those branches name, and the qualifiers of enabled
+conditions.
+
+==============  =================================================  ==========================================
+Covergroup      Sampled from                                       Bins
+==============  =================================================  ==========================================
+cg_slot         committed slot settings                            each protocol, UART 5 to 9 data bits, the 5
+                                                                   parities, 1 and 2 stop bits, SPI modes 0 to
+                                                                   3, both bit orders, both CS polarities, SPI
+                                                                   words of 4, 5 to 31 and 32 bits, classic and
+                                                                   enhanced LIN checksums, periods of 8, 9 to
+                                                                   255 and 256 to 65,536 samples, with and
+                                                                   without a fraction
+cg_comparator   committed comparators                              the 4 kinds, standard and extended CAN and
+                                                                   7-bit and 10-bit I2C formats, one or any
+                                                                   occurrence, field widths of 1, 2 to 8, 9 to
+                                                                   31 and 32 bits
+cg_branch       committed branches                                 condition, counter and timeout kinds, no
+                                                                   window, within and after, and the advance,
+                                                                   trigger and restart actions
+cg_limits       committed counters, timers, holdoff and mode       counter limits 1, 2, 3, 4 to 2^24-1 and
+                                                                   2^24, timers of SPC, between and 2^40-1,
+                                                                   event holdoff of 1, between and 2^24, time
+                                                                   holdoff of SPC, between and 2^40-1, single
+                                                                   shot off and on
+cg_front        committed qualifiers, glitch filters and lines     setup/hold and pulse width, the 4 pulse
+                                                                   modes, a margin of 255 and below, a pulse
+                                                                   limit of 2^32-1 and below, glitch length 0,
+                                                                   1 to SPC-1 and SPC, plain and inverted lines
+cg_field        field log of the model, every decoded instance     data fields of each protocol, UART parity,
+                                                                   framing and break errors, SPI CS abort, I2C
+                                                                   START, repeated START and STOP, LIN break and
+                                                                   its 4 errors, CAN stuff, CRC, form and ACK
+                                                                   errors, bit-rate errors, 11 and 29-bit CAN
+                                                                   identifiers, 7 and 10-bit I2C addresses, ACK
+                                                                   and NACK
+cg_decisions    decisions of the model per slot and word           1, 2 and 3 decisions in one word, decisions
+                                                                   at the first and the last sample of a word
+cg_arm          CTRL writes, against the model's arm state         ARM from DISARMED, ARMED, HOLDOFF and DONE,
+                                                                   DISARM from ARMED, HOLDOFF and DONE, ARM
+                                                                   within 4 clocks of a DISARM
+cg_port         sample and trigger ports                           bubbles of 1, 2 and 3 clocks after a valid
+                                                                   word, reset with a word accepted in the
+                                                                   clock before, records at the first and the
+                                                                   last sample of a word, slot, qualifier and
+                                                                   timer sources
+==============  =================================================  ==========================================
+
 Mutants
 -------
 

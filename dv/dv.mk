@@ -22,18 +22,18 @@ TB_BINARIES := build/tb-large/Vtb_top build/tb-small/Vtb_top
 
 # COVERAGE
 # With COVERAGE=1 the testbench measures the lines and branches of rtl/ and the
-# covergroups, and every run leaves its own file in COVERAGE_DIR. A change of
-# flags rebuilds the testbench, because an instrumented binary writes a file
-# at every exit.
+# covergroups, and every run leaves its own file in COVERAGE_DIR. Switching
+# COVERAGE rebuilds the testbench, because an instrumented binary writes a
+# file at every exit.
 COVERAGE ?= 0
 COVERAGE_DIR ?= build/coverage
 ifeq ($(COVERAGE),1)
 VFLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
 endif
 
-build/tb-%/flags: FORCE
+build/tb-%/coverage: FORCE
 	@mkdir -p $(@D)
-	@echo '$(VFLAGS)' | cmp -s - $@ || echo '$(VFLAGS)' > $@
+	@echo $(COVERAGE) | cmp -s - $@ || echo $(COVERAGE) > $@
 
 .PHONY: FORCE
 
@@ -51,12 +51,12 @@ $(foreach entry,$(TB_ENTRIES),$(eval \
 
 .DELETE_ON_ERROR:
 
-build/tb-large/Vtb_top: $(TB_DEPENDS) build/tb-large/flags
+build/tb-large/Vtb_top: $(TB_DEPENDS) build/tb-large/coverage
 	@mkdir -p $(@D)
 	@$(call timed,$(VERILATOR) $(VFLAGS) --Mdir $(@D) -f rtl/large.f $(TB_SOURCES) \
 	  > $(@D)/build.log 2>&1,$(@D)/build.time) || { tail -30 $(@D)/build.log; exit 1; }
 
-build/tb-small/Vtb_top: $(TB_DEPENDS) build/tb-small/flags
+build/tb-small/Vtb_top: $(TB_DEPENDS) build/tb-small/coverage
 	@mkdir -p $(@D)
 	@$(call timed,$(VERILATOR) $(VFLAGS) +define+LVT_BUILD_SMALL --Mdir $(@D) \
 	  -f rtl/small.f $(TB_SOURCES) > $(@D)/build.log 2>&1,$(@D)/build.time) \

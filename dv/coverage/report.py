@@ -99,9 +99,13 @@ def read_exclusions(path):
     start = 0
     with open(path, encoding="utf-8") as text:
         numbered = list(enumerate(text.read().splitlines(), 1)) + [(0, "")]
+    last = None
     for number, raw in numbered:
         line = raw.strip()
         if line.startswith("#"):
+            continue
+        if line and raw[0].isspace() and block and last == "reason":
+            block["reason"] += " " + line
             continue
         if not line:
             if block:
@@ -120,13 +124,14 @@ def read_exclusions(path):
         if not block:
             start = number
         block[key] = value.strip()
+        last = key
     checked = []
     for start, block in entries:
         where = f"{path}:{start}"
         if not block.get("file") or not block.get("reason"):
             raise ReportError(f"{where}: an exclusion needs a file and a reason")
-        if ("lines" in block) == ("from" in block) or ("from" in block) != ("to" in block):
-            raise ReportError(f"{where}: give either lines, or from and to")
+        if ("from" in block) != ("to" in block) or not ("lines" in block or "from" in block):
+            raise ReportError(f"{where}: give lines, from and to, or all three")
         arms = set(block.get("arms", "").split())
         if arms - BRANCH_ARMS - LINE_ARMS:
             raise ReportError(f"{where}: unknown arms {' '.join(sorted(arms))}")
@@ -146,11 +151,10 @@ def select_lines(entry, root):
         raise ReportError(f"{entry['where']}: no file {entry['file']}")
     with open(path, encoding="utf-8") as text:
         source = text.read().splitlines()
-    selected = set()
+    selected = set(range(1, len(source) + 1))
     patterns = entry["patterns"]
-    if "lines" in patterns:
-        selected = {n for n, line in enumerate(source, 1) if patterns["lines"].search(line)}
-    else:
+    if "from" in patterns:
+        selected = set()
         inside = False
         for number, line in enumerate(source, 1):
             if inside:
@@ -166,6 +170,8 @@ def select_lines(entry, root):
                     inside = False
         if inside:
             raise ReportError(f"{entry['where']}: range from {patterns['from'].pattern!r} has no end")
+    if "lines" in patterns:
+        selected = {n for n in selected if patterns["lines"].search(source[n - 1])}
     if not selected:
         raise ReportError(f"{entry['where']}: matches no line of {entry['file']}, so it is out of date")
     return selected
