@@ -65,7 +65,7 @@ def read_points(path):
                 if not name:
                     problems.append(f"{path}:{number}: covergroup bin without a name")
                     continue
-                bins[name] += count
+                bins[name.replace("__vlAnonCG_", "")] += count
                 continue
             if kind not in ("line", "branch"):
                 problems.append(f"{path}:{number}: unknown point type {kind!r}")
