@@ -137,6 +137,7 @@ test-long:
 include dv/xcheck/xcheck.mk
 include dv/mutants/mutants.mk
 include syn/syn.mk
+include syn/pnr.mk
 
 # SELF-TEST FAULT COVERAGE
 # kyupy 0.0.6 needs Python 3.12 or newer, which need not be the python3 first on

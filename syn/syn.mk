@@ -5,6 +5,10 @@ SYN_TOP_large := lvt_top_large
 SYN_LIST_large := rtl/large.f
 SYN_PARAMS_large :=
 
+SYN_TOP_small := lvt_top_small
+SYN_LIST_small := rtl/small.f
+SYN_PARAMS_small :=
+
 SYN_TOP_bitrec := lvt_bitrec
 SYN_LIST_bitrec := rtl/large.f
 SYN_PARAMS_bitrec := SPC=16 DECISION_LANES=3

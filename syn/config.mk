@@ -1,0 +1,49 @@
+# LAYOUT UNIT
+# PNR_UNIT names the block: "small" for the whole small top, otherwise the unit
+# suffix of an lvt_ module (front, slot, tree, seq, stamp, regs, bist).
+PNR_UNIT ?= stamp
+ifndef PNR_ROOT
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+endif
+
+export PLATFORM = ihp-sg13g2
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export DESIGN_NAME := $(if $(filter small,$(PNR_UNIT)),lvt_top_small,lvt_$(PNR_UNIT))
+
+# SOURCES
+# The small build's file list, read as it is.
+export VERILOG_FILES := $(addprefix $(PNR_ROOT)/,$(filter %.sv,$(shell cat $(PNR_ROOT)/rtl/small.f)))
+export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl
+export SDC_FILE = $(PNR_ROOT)/syn/pnr.sdc
+
+# Small-build parameters. A unit gets those that its own module declares.
+SMALL_PARAMS := NUM_CHANNELS=4 SPC=8 NUM_SLOTS=2 NUM_STATES=4 NUM_COUNTERS=2 NUM_TIMERS=1 \
+  NUM_CONDITIONS=4 DECISION_LANES=2
+PNR_SOURCE := $(PNR_ROOT)/rtl/$(DESIGN_NAME).sv
+ifneq ($(DESIGN_NAME),lvt_top_small)
+export VERILOG_TOP_PARAMS := $(foreach param,$(SMALL_PARAMS),$(if $(shell grep -Eqs \
+  'parameter[^=]*\<$(firstword $(subst =, ,$(param)))\>' $(PNR_SOURCE) && echo yes),$(subst =, ,$(param))))
+endif
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# FLOORPLAN
+# IHP's power ring needs a core of at least 100 um placed 20 um inside the die.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 20
+export PLACE_DENSITY ?= 0.60
+
+# TIMING
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT = 100
+
+# ROUTE AND FILL
+# Decap cells break rule M1.b in the kit's DRC deck, so filling uses fill cells only.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export NUM_CORES ?= 1
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr_corners.tcl

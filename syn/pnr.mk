@@ -1,0 +1,53 @@
+# LAYOUT
+# Each unit runs the stock flow from syn/config.mk and syn/pnr.sdc in its own work
+# folder. PNR_JOBS flows run at once with PNR_CORES threads each.
+PNR_OUT := build/pnr
+PNR_UNITS ?= front stamp regs tree seq bist slot
+PNR_CORES ?= 1
+PNR_JOBS ?= 3
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_ROOT=$(CURDIR) PNR_UNIT=$(1) \
+  WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(1) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-report
+.PRECIOUS: $(PNR_OUT)/%/flow.status
+
+pnr:
+	@$(MAKE) --no-print-directory -j $(PNR_JOBS) -k $(PNR_UNITS:%=$(PNR_OUT)/%/flow.status); \
+	  python3 syn/pnr_report.py $(PNR_OUT) $(PNR_UNITS)
+
+pnr-report:
+	@python3 syn/pnr_report.py $(PNR_OUT) $(PNR_UNITS)
+
+pnr-%:
+	@$(MAKE) --no-print-directory $(PNR_OUT)/$*/flow.status; python3 syn/pnr_report.py $(PNR_OUT) $*
+
+# The flow's own make decides what is out of date. Its wall time goes beside its log.
+$(PNR_OUT)/%/flow.status: $(SYN_RTL) syn/config.mk syn/pnr.sdc
+	@mkdir -p $(@D)
+	@unset MAKEFLAGS MFLAGS; start=$$(date +%s); \
+	  TMPDIR=/tmp $(call PNR_FLOW,$*) finish > $(@D)/flow.log 2>&1; status=$$?; \
+	  echo $$(( $$(date +%s) - start )) > $(@D)/flow.seconds; echo $$status > $@; \
+	  [ $$status -eq 0 ] || tail -n 20 $(@D)/flow.log
+
+# NETLIST SIMULATION
+# The whole small top from the flow's own synthesis, in Icarus, from unknown state. Timing
+# checks are off because the netlist has no delays.
+GLS_OUT := build/gls
+GLS_NETLIST := $(PNR_OUT)/small/results/ihp-sg13g2/small/base/1_2_yosys.v
+GLS_CELLS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+
+.PHONY: gls
+
+$(GLS_NETLIST): $(SYN_RTL) syn/config.mk syn/pnr.sdc
+	@mkdir -p $(PNR_OUT)/small
+	@unset MAKEFLAGS MFLAGS; TMPDIR=/tmp $(call PNR_FLOW,small) synth > $(PNR_OUT)/small/synth.log 2>&1 \
+	  || { tail -n 20 $(PNR_OUT)/small/synth.log; exit 1; }
+
+gls: $(GLS_NETLIST) dv/gls/tb_gls.sv
+	@mkdir -p $(GLS_OUT)
+	iverilog -g2012 -gno-specify -o $(GLS_OUT)/tb_gls.vvp -s tb_gls dv/gls/tb_gls.sv $(GLS_NETLIST) \
+	  $(GLS_CELLS)/sg13g2_stdcell.v $(GLS_CELLS)/sg13g2_udp.v > $(GLS_OUT)/build.log 2>&1 \
+	  || { tail -n 20 $(GLS_OUT)/build.log; exit 1; }
+	@timeout 3600 vvp -n $(GLS_OUT)/tb_gls.vvp > $(GLS_OUT)/run.log 2>&1; status=$$?; tail -n 12 $(GLS_OUT)/run.log; \
+	  [ $$status -eq 0 ] && tail -n 2 $(GLS_OUT)/run.log | grep -q '^PASS'
