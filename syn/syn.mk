@@ -41,11 +41,15 @@ SYN_PARAMS_bist := SPC=16 NUM_SLOTS=4 NUM_STATES=8 NUM_COUNTERS=4 NUM_TIMERS=2 N
 
 SYN_UNITS := bitrec seq slot tree front regs bist
 
-.PHONY: synth synth-unit
+.PHONY: synth synth-small synth-unit
 .PRECIOUS: $(SYN_OUT)/%/netlist.v
 
 synth: $(SYN_OUT)/large/sta_slow.txt $(SYN_OUT)/large/sta_fast.txt
 	python3 syn/report.py $(SYN_OUT)/large
+
+# The small build as a whole, for its cells per unit before layout
+synth-small: $(SYN_OUT)/small/sta_slow.txt $(SYN_OUT)/small/sta_fast.txt
+	python3 syn/report.py $(SYN_OUT)/small
 
 synth-unit: $(foreach unit,$(SYN_UNITS),$(SYN_OUT)/$(unit)/sta_slow.txt $(SYN_OUT)/$(unit)/sta_fast.txt)
 	@status=0; \
