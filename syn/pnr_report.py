@@ -159,7 +159,7 @@ def main():
                     failures.append(f"{unit}: {kind} slack {slack[corner][f'{kind}_wns']:.3f} ns at"
                                     f" the {corner} corner, from {start} to {end}")
     out.append("")
-    out.append("Cells are after synthesis, area and utilization after fill, slack in ns from the"
+    out.append("Cells are after synthesis, area and utilization of the placed cells without fill, slack in ns from the"
                " final extracted parasitics.")
     out.append("result: " + ("FAIL" if failures else "PASS"))
     out.extend(f"  {failure}" for failure in failures)
