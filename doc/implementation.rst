@@ -84,7 +84,42 @@ SYNTH
 Netlist simulation
 ------------------
 
-GLS
+``make gls`` simulates the whole small top in Icarus Verilog from the
+flow's own synthesis (``PNR_UNIT=small``, synthesis only), with the kit's cell
+models and ``-gno-specify``. The units were laid out separately and no
+netlist of the whole top comes out of layout, so this is the closest netlist
+to what was laid out: the same flow, configuration and constraints. The
+netlist has 214,326 cells, of which 111,325 are ``sg13g2_buf_1`` that the flow
+puts on pass-through wires between flattened units and removes again at
+floorplan. Every flop starts unknown.
+
+The directed testbench ``dv/gls/tb_gls.sv`` computes every expected value
+from its own stimulus and the specification:
+
+- While reset is asserted, ``sample_ready_o``, ``pready_o``, ``trigger_o``
+  and ``irq_o`` are 0. Every output (``sample_ready_o``, ``pready_o``,
+  ``pslverr_o``, ``trigger_o``, ``irq_o``, ``record_o`` and ``prdata_o``) is
+  checked for unknown bits in every clock from the first one on, in reset
+  and after it.
+- ``ID`` and ``BUILD0`` read their constants, and an unmapped address answers
+  ``pslverr_o``.
+- Slot 0 is set to UART 8N1 at 16 samples per bit on channel 0, comparator 0
+  to mask-equal on ``UART_DATA`` 0x41 with mask 0xFF, condition 0 to that
+  comparator, and branch 0 of state 0 to trigger on condition 0. ``ARM`` is
+  written and ``STATUS`` shows ARMED.
+- Three frames follow (0x41, 0x5A, 0x41), with a bubble in every 29th clock.
+  Each 0x41 frame must give one record with the timestamp of its last data
+  bit's decision sample, state 0, source 0 and field ``UART_DATA``, in the
+  clock that the latency rule gives from the accepted words. 0x5A must give
+  none.
+- ``TRIG_COUNT``, ``LAST_TS_LO``, ``LAST_TS_HI``, ``LAST_INFO`` and
+  ``STATUS`` read back the expected values, and ``irq_o`` stays low.
+
+The run passed with both records at timestamps 835 and 1,213 in 207 clocks,
+in about a minute. Two faults planted in copies of the netlist were caught:
+the timestamp's bit 0 of ``record_o`` tied to 0 (both records and
+``LAST_TS_LO`` wrong), and the reset of the ``pready_o`` flop removed
+(unknown outputs and ``pready_o`` high in reset).
 
 Not run
 -------
