@@ -99,6 +99,7 @@ def unit_result(root, unit):
     route = json.loads(read(logs / "5_2_route.json"))
     drc = int(metric(route, "detailedroute__route__drc_errors", "5_2_route.json"))
     finish = json.loads(read(logs / "6_report.json"))
+    placed = int(metric(finish, "finish__design__instance__count__stdcell", "6_report.json"))
     area = float(metric(finish, "finish__design__instance__area__stdcell", "6_report.json"))
     utilization = float(metric(finish, "finish__design__instance__utilization", "6_report.json"))
 
@@ -113,7 +114,7 @@ def unit_result(root, unit):
     name = f"{unit}/6_corners.rpt"
     corners, (routed, unrouted), paths = parse_corners(read(reports / "6_corners.rpt"), name)
     return {
-        "cells": cells, "area": area, "utilization": utilization, "width": width,
+        "cells": cells, "placed": placed, "area": area, "utilization": utilization, "width": width,
         "height": height, "corners": corners, "routed": routed, "unrouted": unrouted,
         "drc": drc, "seconds": seconds, "paths": paths,
     }
@@ -127,7 +128,7 @@ def main():
         return 1
     failures = []
     out = ["Layout of the small build, IHP SG13G2, clock 15.625 ns (64 MHz), corners slow and fast", ""]
-    out.append(f"{'unit':8} {'cells':>7} {'area um2':>9} {'util':>5} {'die um':>13} "
+    out.append(f"{'unit':8} {'cells':>7} {'placed':>7} {'area um2':>9} {'util':>5} {'die um':>13} "
                f"{'setup slow':>10} {'setup fast':>10} {'hold slow':>9} {'hold fast':>9} "
                f"{'DRC':>5} {'unrouted':>8} {'minutes':>7}")
     results = {}
@@ -140,7 +141,7 @@ def main():
             continue
         results[unit] = result
         slack = result["corners"]
-        out.append(f"{unit:8} {result['cells']:7d} {result['area']:9.0f} {result['utilization']:5.2f} "
+        out.append(f"{unit:8} {result['cells']:7d} {result['placed']:7d} {result['area']:9.0f} {result['utilization']:5.2f} "
                    f"{result['width']:6.1f}x{result['height']:<6.1f} "
                    f"{slack['slow']['setup_wns']:10.3f} {slack['fast']['setup_wns']:10.3f} "
                    f"{slack['slow']['hold_wns']:9.3f} {slack['fast']['hold_wns']:9.3f} "
@@ -159,8 +160,8 @@ def main():
                     failures.append(f"{unit}: {kind} slack {slack[corner][f'{kind}_wns']:.3f} ns at"
                                     f" the {corner} corner, from {start} to {end}")
     out.append("")
-    out.append("Cells are after synthesis, area and utilization of the placed cells without fill, slack in ns from the"
-               " final extracted parasitics.")
+    out.append("Cells are counted after synthesis, placed cells, area and utilization in the final"
+               " layout without fill cells, slack in ns with the final extracted parasitics.")
     out.append("result: " + ("FAIL" if failures else "PASS"))
     out.extend(f"  {failure}" for failure in failures)
     print("\n".join(out))
