@@ -22,13 +22,15 @@ pnr-report:
 pnr-%:
 	@$(MAKE) --no-print-directory $(PNR_OUT)/$*/flow.status; python3 syn/pnr_report.py $(PNR_OUT) $*
 
-# The flow's own make decides what is out of date. Its wall time goes beside its log.
-$(PNR_OUT)/%/flow.status: $(SYN_RTL) syn/config.mk syn/pnr.sdc
+# The flow's own make decides which of its steps are out of date. The wall time goes
+# beside the log, and a failed run leaves no status, so the next call runs it again.
+$(PNR_OUT)/%/flow.status: $(SYN_RTL) syn/config.mk syn/pnr.sdc syn/pnr_corners.tcl
 	@mkdir -p $(@D)
+	@rm -f $@
 	@unset MAKEFLAGS MFLAGS; start=$$(date +%s); \
 	  TMPDIR=/tmp $(call PNR_FLOW,$*) finish > $(@D)/flow.log 2>&1; status=$$?; \
-	  echo $$(( $$(date +%s) - start )) > $(@D)/flow.seconds; echo $$status > $@; \
-	  [ $$status -eq 0 ] || tail -n 20 $(@D)/flow.log
+	  echo $$(( $$(date +%s) - start )) > $(@D)/flow.seconds; \
+	  if [ $$status -eq 0 ]; then echo 0 > $@; else tail -n 20 $(@D)/flow.log; exit $$status; fi
 
 # NETLIST SIMULATION
 # The whole small top from the flow's own synthesis, in Icarus, from unknown state. Timing

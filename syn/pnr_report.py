@@ -81,6 +81,8 @@ def worst_path(lines):
 
 def unit_result(root, unit):
     work = root / unit
+    if not (work / "flow.status").is_file():
+        raise Missing(f"the flow has not finished (see {work}/flow.log)")
     status = read(work / "flow.status").strip()
     seconds = int(read(work / "flow.seconds"))
     if status != "0":
