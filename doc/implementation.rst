@@ -7,6 +7,32 @@ but not laid out. The small build is laid out unit by unit, because the whole
 small top has 106,949 cells after synthesis (``make synth-small``) and every
 unit on its own stays under the 40,000 cells that one layout run may take.
 
+Units and sizes
+---------------
+
+``make synth-small`` synthesizes the small build with ``syn/synth.tcl`` and
+keeps each unit as its own level. The table gives its cells and the worst
+setup slack of each unit's endpoints at the slow corner before placement.
+The slot row adds up bit recovery, both decoders and the field-event register
+of one slot.
+
+===========  =======  ==============  ======================
+Unit         Cells    Area (µm²)      Setup slack, slow (ns)
+===========  =======  ==============  ======================
+lvt_front    5,079    70,138          11.401
+lvt_slot     23,183   261,060         3.503 (``lvt_bitrec``)
+lvt_tree     14,970   172,908         8.149
+lvt_seq      14,714   188,604         4.623
+lvt_stamp    930      16,707          7.019
+lvt_regs     11,923   249,993         9.367
+lvt_bist     11,665   187,406         8.244
+top glue     1,302    22,625          9.902
+whole top    106,949  1,430,501       3.503
+===========  =======  ==============  ======================
+
+Every unit is laid out on its own with the small build's parameters. The top
+glue (``lvt_top`` and ``lvt_rst_sync``) is not laid out.
+
 Layout flow
 -----------
 
