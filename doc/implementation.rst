@@ -100,12 +100,40 @@ there.
 Results
 -------
 
-RESULTS
+The figures come from ``make pnr-report`` after each unit's own ``make
+pnr-<unit>`` run (three flows at once, one thread each, on a shared machine,
+so the wall times are long). Cells are counted after the flow's synthesis,
+and placed cells, area and utilization in the final layout without fill
+cells. Slack is in ns with the parasitics that the flow extracted.
+
+==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======
+Unit        Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes
+==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======
+lvt_stamp   1,014   1,313   21,620      0.49   252.9 x 252.9  8.593       10.936      0.448      0.191      0    0         31
+==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======
+
+``lvt_stamp`` meets every target. Its worst setup path at the slow corner is
+the recovery check of ``rst_ni`` into the record flops, and the input paths
+carry hold buffers for the pessimistic minimum input delay.
+
+The layouts of ``lvt_front``, ``lvt_regs``, ``lvt_bist``, ``lvt_tree``,
+``lvt_seq`` and ``lvt_slot`` had not finished when this note was written, so
+they have no row yet. Before detailed routing, global routing gave
+``lvt_regs`` 1.41 ns of setup slack (the ``rst_ni`` recovery path through a
+chain of resizer buffers) and 0.20 ns of hold slack with no congestion
+overflow, and ``lvt_front`` 8.18 ns and 0.21 ns. ``lvt_slot`` runs on the bit
+recovery as it stands, for findings only, since that logic is being rebuilt.
 
 Synthesis of the large build
 ----------------------------
 
-SYNTH
+``make synth`` synthesizes and times the whole large build with
+``syn/synth.tcl`` and ``syn/sta.tcl`` (about 430,000 cells). In this round it
+ran at the lowest priority on a shared machine beside the layouts and had not
+finished after two hours. Yosys had mapped the four slots and was mapping
+``lvt_seq`` with ABC, so no timing of the whole large build is given here.
+ABC takes most of the time, about 20 minutes for each slot's bit recovery
+under that load.
 
 Netlist simulation
 ------------------
