@@ -512,7 +512,7 @@ time-out (600 s of wall time per proof), an error or an undecided result
 fails the target. The target prints the engine, the depth, the result, the
 wall time and the CPU time of every proof.
 
-===  =========  ======  ===============  ==================  ======  ===========================================
+===  =========  ======  ===============  ==================  ======  ==================================================
 No.  Unit       Param.  Engine           Depth               Result  Property
 ===  =========  ======  ===============  ==================  ======  ==================================================
 1    lvt_seq    A       abc pdr          unbounded           pass    one state at a time, as the ports show it: state
@@ -588,7 +588,7 @@ stop from a configuration change, or a word outside the instance rules above,
 until the slot restarts, and follow instances of up to 32 bits. The re-arm
 check stops during a self-test session, whose generator drives the upper
 holdoff bits.
-=======
+
 Coverage
 --------
 

@@ -5,6 +5,10 @@ SYN_TOP_large := lvt_top_large
 SYN_LIST_large := rtl/large.f
 SYN_PARAMS_large :=
 
+SYN_TOP_small := lvt_top_small
+SYN_LIST_small := rtl/small.f
+SYN_PARAMS_small :=
+
 SYN_TOP_bitrec := lvt_bitrec
 SYN_LIST_bitrec := rtl/large.f
 SYN_PARAMS_bitrec := SPC=16 DECISION_LANES=3
@@ -37,11 +41,15 @@ SYN_PARAMS_bist := SPC=16 NUM_SLOTS=4 NUM_STATES=8 NUM_COUNTERS=4 NUM_TIMERS=2 N
 
 SYN_UNITS := bitrec seq slot tree front regs bist
 
-.PHONY: synth synth-unit
+.PHONY: synth synth-small synth-unit
 .PRECIOUS: $(SYN_OUT)/%/netlist.v
 
 synth: $(SYN_OUT)/large/sta_slow.txt $(SYN_OUT)/large/sta_fast.txt
 	python3 syn/report.py $(SYN_OUT)/large
+
+# The small build as a whole, for its cells per unit before layout
+synth-small: $(SYN_OUT)/small/sta_slow.txt $(SYN_OUT)/small/sta_fast.txt
+	python3 syn/report.py $(SYN_OUT)/small
 
 synth-unit: $(foreach unit,$(SYN_UNITS),$(SYN_OUT)/$(unit)/sta_slow.txt $(SYN_OUT)/$(unit)/sta_fast.txt)
 	@status=0; \

@@ -1,0 +1,185 @@
+Implementation
+==============
+
+The block is built for IHP SG13G2 with the stock OpenROAD flow scripts at one
+64 MHz clock (15.625 ns). The large build is synthesized and timed as a whole
+but not laid out. The small build is laid out unit by unit, because the whole
+small top has 106,949 cells after synthesis (``make synth-small``) and every
+unit on its own stays under the 40,000 cells that one layout run may take.
+
+Units and sizes
+---------------
+
+``make synth-small`` synthesizes the small build with ``syn/synth.tcl`` and
+keeps each unit as its own level. The table gives its cells and the worst
+setup slack of each unit's endpoints at the slow corner before placement.
+The slot row adds up bit recovery, both decoders and the field-event register
+of one slot.
+
+===========  =======  ==============  ======================
+Unit         Cells    Area (µm²)      Setup slack, slow (ns)
+===========  =======  ==============  ======================
+lvt_front    5,079    70,138          11.401
+lvt_slot     23,183   261,060         3.503 (``lvt_bitrec``)
+lvt_tree     14,970   172,908         8.149
+lvt_seq      14,714   188,604         4.623
+lvt_stamp    930      16,707          7.019
+lvt_regs     11,923   249,993         9.367
+lvt_bist     11,665   187,406         8.244
+top glue     1,302    22,625          9.902
+whole top    106,949  1,430,501       3.503
+===========  =======  ==============  ======================
+
+Every unit is laid out on its own with the small build's parameters. The top
+glue (``lvt_top`` and ``lvt_rst_sync``) is not laid out.
+
+Layout flow
+-----------
+
+``make pnr`` runs the flow once per unit from ``syn/config.mk`` and
+``syn/pnr.sdc``, each in its own folder ``build/pnr/<unit>``. The unit is
+named by ``PNR_UNIT`` (``front``, ``slot``, ``tree``, ``seq``, ``stamp``,
+``regs``, ``bist``, or ``small`` for the whole top), and the design is the
+module ``lvt_<unit>``. The sources are the small build's file list as it
+stands, and a unit takes those of the small build's parameters that its own
+module declares. ``make pnr-<unit>`` lays out one unit, and ``make
+pnr-report`` prints the table of the finished ones.
+
+The settings common to every unit are:
+
+- slang front end, ``SYNTH_ARGS = -noabc`` so that adders keep the flow's
+  Kogge-Stone structure, no memory inference above 4,096 bits
+- core utilization 40% with a square core placed 20 µm inside the die, which
+  keeps the smallest unit's core well above the 100 µm that the power ring
+  needs, and a placement density of 0.60
+- the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners, hold repaired
+  with a margin of 0.2 ns
+- fill cells only (``sg13g2_fill_1``, ``sg13g2_fill_2``), because the decap
+  cells break rule M1.b of the kit's DRC deck
+- ``PNR_JOBS`` flows at once (3 by default) with ``PNR_CORES`` threads each
+  (1 by default)
+
+After the final report the flow runs ``syn/pnr_corners.tcl``. With the
+parasitics that the flow extracted, it writes the worst setup and hold slack
+and their totals per corner, the count of routed and unrouted signal nets,
+and the worst path of each kind and corner to ``6_corners.rpt``.
+``syn/pnr_report.py`` reads that file, the router's metrics and the final DEF
+of every unit and fails on a missing file or section, an unparsed line, a
+router DRC violation, an unrouted net, negative slack at either corner, or a
+unit over 40,000 cells.
+
+Constraints
+-----------
+
+One SDC serves every unit and the top. Every input except ``clk_i`` comes
+from a flop on the same clock and every output goes to one, so each side
+gets a fifth of the period. No path is excepted.
+
+=======================  ==========  ==========
+Item                     Maximum     Minimum
+=======================  ==========  ==========
+Input delay              3.125 ns    0.1 ns
+Output delay             3.125 ns    0.0 ns
+Input drive              ``sg13g2_buf_4``
+Output load              6 fF
+=======================  ==========  ==========
+
+``rst_ni`` is timed as data. Inside the top each unit receives it from the
+reset synchronizer flop, so its deassertion has a real recovery and removal
+check, and at the top port it reaches only the synchronizer. The minimum
+input delay ignores the clock insertion delay of the sending flop, so hold is
+repaired with a pessimistic margin on every input path.
+
+The unit budgets hold only where a unit boundary is registered. The small
+build has combinational paths across units, for example from ``paddr_i``
+through the commit and DISARM decode of ``lvt_regs`` and the slot enables of
+``lvt_seq`` into ``lvt_bitrec``. Before placement that path has 3.503 ns of
+setup slack at the slow corner in ``make synth-small``, and it is timed only
+there.
+
+Results
+-------
+
+The figures come from ``make pnr-report`` after each unit's own ``make
+pnr-<unit>`` run (three flows at once, one thread each, on a shared machine,
+so the wall times are long). Cells are counted after the flow's synthesis,
+and placed cells, area and utilization in the final layout without fill
+cells. Slack is in ns with the parasitics that the flow extracted.
+
+==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======
+Unit        Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes
+==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======
+lvt_stamp   1,014   1,313   21,620      0.49   252.9 x 252.9  8.593       10.936      0.448      0.191      0    0         31
+==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======
+
+``lvt_stamp`` meets every target. Its worst setup path at the slow corner is
+the recovery check of ``rst_ni`` into the record flops, and the input paths
+carry hold buffers for the pessimistic minimum input delay.
+
+The layouts of ``lvt_front``, ``lvt_regs``, ``lvt_bist``, ``lvt_tree``,
+``lvt_seq`` and ``lvt_slot`` had not finished when this note was written, so
+they have no row yet. Before detailed routing, global routing gave
+``lvt_regs`` 1.41 ns of setup slack (the ``rst_ni`` recovery path through a
+chain of resizer buffers) and 0.20 ns of hold slack with no congestion
+overflow, and ``lvt_front`` 8.18 ns and 0.21 ns. ``lvt_slot`` runs on the bit
+recovery as it stands, for findings only, since that logic is being rebuilt.
+
+Synthesis of the large build
+----------------------------
+
+``make synth`` synthesizes and times the whole large build with
+``syn/synth.tcl`` and ``syn/sta.tcl`` (about 430,000 cells). In this round it
+ran at the lowest priority on a shared machine beside the layouts and had not
+finished after two hours. Yosys had mapped the four slots and was mapping
+``lvt_seq`` with ABC, so no timing of the whole large build is given here.
+ABC takes most of the time, about 20 minutes for each slot's bit recovery
+under that load.
+
+Netlist simulation
+------------------
+
+``make gls`` simulates the whole small top in Icarus Verilog from the
+flow's own synthesis (``PNR_UNIT=small``, synthesis only), with the kit's cell
+models and ``-gno-specify``. The units were laid out separately and no
+netlist of the whole top comes out of layout, so this is the closest netlist
+to what was laid out: the same flow, configuration and constraints. The
+netlist has 214,326 cells, of which 111,325 are ``sg13g2_buf_1`` that the flow
+puts on pass-through wires between flattened units and removes again at
+floorplan. Every flop starts unknown.
+
+The directed testbench ``dv/gls/tb_gls.sv`` computes every expected value
+from its own stimulus and the specification:
+
+- While reset is asserted, ``sample_ready_o``, ``pready_o``, ``trigger_o``
+  and ``irq_o`` are 0. Every output (``sample_ready_o``, ``pready_o``,
+  ``pslverr_o``, ``trigger_o``, ``irq_o``, ``record_o`` and ``prdata_o``) is
+  checked for unknown bits in every clock from the first one on, in reset
+  and after it.
+- ``ID`` and ``BUILD0`` read their constants, and an unmapped address answers
+  ``pslverr_o``.
+- Slot 0 is set to UART 8N1 at 16 samples per bit on channel 0, comparator 0
+  to mask-equal on ``UART_DATA`` 0x41 with mask 0xFF, condition 0 to that
+  comparator, and branch 0 of state 0 to trigger on condition 0. ``ARM`` is
+  written and ``STATUS`` shows ARMED.
+- Three frames follow (0x41, 0x5A, 0x41), with a bubble in every 29th clock.
+  Each 0x41 frame must give one record with the timestamp of its last data
+  bit's decision sample, state 0, source 0 and field ``UART_DATA``, in the
+  clock that the latency rule gives from the accepted words. 0x5A must give
+  none.
+- ``TRIG_COUNT``, ``LAST_TS_LO``, ``LAST_TS_HI``, ``LAST_INFO`` and
+  ``STATUS`` read back the expected values, and ``irq_o`` stays low.
+
+The run passed with both records at timestamps 835 and 1,213 in 207 clocks,
+in about a minute. Two faults planted in copies of the netlist were caught:
+the timestamp's bit 0 of ``record_o`` tied to 0 (both records and
+``LAST_TS_LO`` wrong), and the reset of the ``pready_o`` flop removed
+(unknown outputs and ``pready_o`` high in reset).
+
+Not run
+-------
+
+- KLayout DRC and LVS of the layouts. The router's own DRC is the only
+  physical check.
+- The top level glue of the small build (``lvt_top``, 1,299 cells, and
+  ``lvt_rst_sync``) is not laid out, and no layout of the whole small top
+  exists.
