@@ -332,13 +332,10 @@ built yet, with its reason.
 - The observation points cost `lvt_seq` 0.414 ns of setup slack (1.022 ns
   to 0.608 ns at the slow corner, `make synth-unit`), although they were
   meant to add nothing to the loop path. The worst path is the same step
-  chain as before, and which tap (the step registers on the chain nets, or
-  the table and condition folds) causes the loss was not isolated.
-- Words that take more than 4 branches (record bit 27) were rare in a TREE
-  session before the mask sets: seed 1 gave none, and `bist_tree` runs seed
-  34, which gave 4 in the large build and 1 in the small one. Mask sets 0 and
-  4 aim at such words, and their count with the mask sets has not been
-  measured.
+  chain as before. A local variant without the step registers, with the
+  condition maps, gave 0.610 ns and 87,494 cells, so the step taps are not
+  the cause. Whether the table and condition folds, the module split or
+  ABC's mapping cost the slack was not isolated.
 - After a CAN error the decoder needs 11 recessive decisions before the next
   start of frame, as the architecture asks. A frame that starts in the third
   intermission bit after an error frame, or at -3% after one, comes after
