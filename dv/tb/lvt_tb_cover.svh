@@ -8,6 +8,10 @@
   localparam int unsigned NotUsed = 99;
 
   class lvt_cover;
+    // One object for the whole run. With Verilator 5.052 the bins of a freed
+    // covergroup stay registered and were written with garbage counts, so the
+    // object must outlive every environment (the self-test tests swap theirs).
+    static lvt_cover shared;
     lvt_build_t build;
     bit was_reset;
     longint unsigned words_before;
@@ -170,6 +174,11 @@
       cg_decisions = new();
       cg_arm = new();
       cg_port = new();
+    endfunction
+
+    static function lvt_cover get(lvt_build_t build);
+      if (shared == null) shared = new(build);
+      return shared;
     endfunction
 
     function int unsigned length_code(bit [39:0] length);

@@ -2721,7 +2721,7 @@ package lvt_tb_pkg;
       apb = new(vif);
       scoreboard = new(build);
       acq = new();
-      cover_points = new(build);
+      cover_points = lvt_cover::get(build);
       verbose = $test$plusargs("VERBOSE");
     endfunction
 
