@@ -427,7 +427,8 @@ instrumented (``dv/coverage/coverage.vlt``).
 
 The counts of a point are summed over instances, builds and runs, per file,
 line, column and kind, so a parameter branch that only one build takes is
-covered by that build.
+covered by that build. Code that no build elaborates has no point and is not
+counted.
 
 - A line is a source line of a statement block that Verilator counts. It is
   covered when one of the blocks that hold it ran.

@@ -117,6 +117,7 @@ synthesis figures come from `make synth-unit`.
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 each of UART, SPI, I2C, CAN and LIN | `make xcheck` |
 | Mutants | every one killed or proved equivalent | 43 of 54 rows killed, 1 proved equivalent by eqy, 2 waived, 8 lines gone (see `dv/mutants/results.md`) | `make ci`, `make mutants` |
 | 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
+| Line and branch coverage of `rtl/` | at least 90% each, every covergroup bin hit | 99.8% of lines, 99.4% of branches, 138 of 142 bins hit, on the unit suites and 72 of 88 top-level runs (see Coverage) | `make coverage` (its steps run by hand) |
 | Self-test stuck-at coverage | at least 90% | 37.3% on a sample of 8,192 faults (see Self-test fault coverage) | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3 --jobs 7"` |
 
 `make synth-unit` times each unit alone with the large build's parameters
@@ -185,19 +186,98 @@ on that sample size. The sequencer stays low because most of its logic is the
 table of first branches for every state and entry position inside a word, and
 a word rarely takes more than one or two branches.
 
+## Coverage
+
+`make coverage` builds every unit testbench and both top-level testbenches
+with Verilator's line coverage, and the top level also with the covergroups of
+the test plan's cover points (`dv/tb/lvt_tb_cover.svh`). Every run writes its
+own coverage file to `build/coverage`, and `dv/coverage/report.py` merges them
+with `verilator_coverage` and reports the lines and branches of `rtl/`, per
+file and in total, and the hits of every covergroup bin. `make ci` runs its
+tests once, with coverage on, and prints the same report. The test plan
+(Coverage) defines what counts as a line and a branch, and
+`dv/coverage/exclusions.txt` holds the exclusions, each with its reason.
+
+The figures below were measured on the RTL of this branch's base, before the
+bit-recovery and self-test changes that follow it. The machine was shared at a
+load average of about 20 on 8 cores, so the top-level list did not finish in
+the time we had. We ran the steps of `make coverage` by hand: every unit
+script with `LVT_COVERAGE` set, and `make -f dv/dv.mk run-list COVERAGE=1` on
+parts of `dv/tests/tests.list`, then
+`python3 dv/coverage/report.py build/coverage --suites "top-large top-small bist bitrec can dec front regs seq tree"`.
+`make coverage` and `make ci` were not run as a whole.
+
+| Measure | Target | Measured |
+| --- | --- | --- |
+| Lines of `rtl/` | at least 90% | 99.8% (3,221 of 3,227) |
+| Branches of `rtl/` | at least 90% | 99.4% (1,168 of 1,175) |
+| Files below 90% | | `lvt_regs_check.sv` branches, 88.9% (16 of 18) |
+| Exclusions | each with a reason | 4 entries, 8 points |
+| Covergroup bins | every bin hit | 138 of 142 hit |
+
+The runs were every run of the eight unit scripts in both builds and 72 of the
+88 top-level runs: every directed run of both builds, `spi_random` large seed
+2, `uart_random` large seed 1, `spi_random` small seed 4 and `can_random`
+small seed 202. The other 16 random runs were not measured. The covergroup
+counts of the 10 self-test runs were dropped before the report, because those
+runs swap their test environment and the freed covergroups left garbage
+counts of up to 2^32-1 in their files. Their line and branch counts were
+kept. The testbench now keeps one covergroup object for the whole run, which
+was built only with `verilator --lint-only` and not run.
+
+Lines and branches that no run reached:
+
+- `lvt_regs_check.sv`: the item of `field_defined` for `BITRATE_ERR`,
+  `QUAL0`, `QUAL1`, `TIMER0` and `TIMER1`, and its default, so no commit with
+  a comparator on one of those ids or on an undefined id was made.
+- `lvt_bitrec_nco.sv`: both saturation branches of the phase-error helper,
+  and the else of the lane limit (`lanes_used < DECISION_LANES`).
+- `lvt_bitrec_spi.sv`: the overflow of the SPI decision lanes.
+- `lvt_bitrec_line.sv`: the saturation of the recessive-time count.
+
+Covergroup bins with no hit, and the run that should hit them:
+
+- `cg_front.cp_margin.top` (a setup or hold margin of 255) and
+  `cg_front.cp_pulse_limit.top` (a pulse limit of 2^32-1): `seq_random` draws
+  them in a few percent of its configurations and did not in its 10 per build.
+- `cg_limits.cp_holdoff_events.top` (event holdoff of 2^24): `seq_random`, as
+  above, or a directed run such as `event_holdoff` at its top value.
+- `cg_limits.cp_timer.minimum` (a timer of SPC samples that a branch uses):
+  `seq_random`, whose timer draw starts at SPC.
+
+Overhead of the coverage flags, in CPU seconds (user and system for builds,
+user for runs), measured side by side on the shared machine:
+
+| Build or run | Without | With | Increase |
+| --- | --- | --- | --- |
+| `tree` unit testbench, large build (C++ at -O0) | 72.3 | 91.7 | 27% |
+| `tree` unit, `random` seeds 1 and 2 | 3.19, 2.91 | 3.61, 3.59 | 18% |
+| `can` unit, both builds and 8 runs | 48.7 | 66.7 | 37% |
+| Top-level testbench, small build | 211.3 | 229.0 | 8% |
+| Top level, small: `spi_cs_drop`, `uart_boundary_two`, `late_bubble` | 14.4, 7.8, 8.8 | 19.7, 9.7, 14.0 | 40% |
+
+The top-level covergroups and the model's field log that feeds them are
+compiled into every top-level run, with or without the flags. The large
+top-level build took 555 CPU seconds with the flags, against 381 in the CI
+table above, which came from a different run. On these figures the tests of
+`make ci` need roughly 30% to 40% more CPU time with coverage on, so a 2-core
+`make ci` may come to about 90 minutes of its 120. This is an estimate, not a
+measurement.
+
 ## Running
 
-The test command is `make ci`, which runs `lint`, `elab`, `test` and the
-mutant rows as one set of jobs. `.ci/run` installs the Debian packages it needs (`sigrok-cli`
+The test command is `make ci`, which runs `lint`, `elab`, `test` with
+coverage on, the coverage report and the mutant rows as one set of jobs. `.ci/run` installs the Debian packages it needs (`sigrok-cli`
 and `ccache` among them) and calls it. Verilator 5.052, slang and Yosys with
 `read_slang` must be on the path.
 
 | Target | What it runs |
 | --- | --- |
-| `make ci` | `lint`, `elab`, `test` and the mutant rows as one set of jobs on `JOBS` processes (`nproc` by default), longest first, each unit's mutant rows after that unit's suite has passed, then their reports in that order |
+| `make ci` | `lint`, `elab`, `test` with coverage on and the mutant rows as one set of jobs on `JOBS` processes (`nproc` by default), longest first, each unit's mutant rows after that unit's suite has passed, then their reports in that order, the coverage report after the tests |
 | `make lint` | Verilator `-Wall` and slang on each build |
 | `make elab` | Yosys `read_slang` of each build, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | unit testbenches, the model self-test, the sigrok-cli cross-check and the top-level runs of `dv/tests/tests.list` in both builds, with logs in `build/logs` and `build/tb-runs` |
+| `make coverage` | the jobs of `make test` with coverage on, then the line, branch and covergroup report of `rtl/` (see Coverage) |
 | `make xcheck` | sigrok-cli cross-check of the model's UART, SPI, I2C, CAN and LIN fields |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` on its own copy against the row's short unit test, or the rows in `MUTANT="m07 m08"` |
 | `make test-long` | the top-level long tier, with frames near 2^24 samples per bit (not in CI) |
@@ -345,7 +425,13 @@ built yet, with its reason.
 - sigrok-cli's can decoder checks neither CRC nor stuffing, so CAN CRC and
   stuff errors are compared with the generated stream only, and remote frames
   in the cross-check use DLC 0.
-- There are no `coverage` or `formal` targets yet, and the synthesized netlist
+- `make coverage` fails on four covergroup bins with no hit (a qualifier
+  margin of 255, a pulse limit of 2^32-1, an event holdoff of 2^24 and a timer
+  of SPC samples), because no run of the list draws them. Lines and branches
+  are above 90%. The coverage was measured on the unit suites and 72 of the 88
+  top-level runs, and `make ci` with coverage on has not been run, so its time
+  is estimated only (see Coverage).
+- There is no `formal` target yet, and the synthesized netlist
   has not been simulated except for the two self-test units in
   `make bist-coverage`.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
