@@ -186,6 +186,10 @@ i2c_restart_address    a repeated START inside a matching 7-bit address gives no
 i2c_address_format     7-bit and 10-bit address comparators against both kinds of transfer
 can_and, lin_and,      data byte (SPI word) 0 == X AND 1 == Y on one slot
 spi_and, i2c_and
+wide_holdoff           event holdoff of 2^24 and time holdoff of 2^40-1 give one record each
+                       over 40 matching UART frames, then both qualifiers at the top of their
+                       ranges (margins of 255, pulse limit 2^32-1) as leaves with a timer of
+                       SPC samples that restarts state 0 (small build only so far)
 =====================  ========================================================================
 
 The protocol tests count the records that the frames sent must give and

@@ -42,6 +42,7 @@ package lvt_tests_pkg;
 
   typedef class lvt_proto_tests;
   typedef class lvt_bist_tests;
+  typedef class lvt_cover_tests;
 
   class lvt_tests;
     lvt_env env;
@@ -1068,6 +1069,11 @@ package lvt_tests_pkg;
           bit found;
           proto = new(this);
           proto.run(name, found);
+          if (!found) begin
+            lvt_cover_tests cover_tests;
+            cover_tests = new(this);
+            cover_tests.run(name, found);
+          end
           if (!found && lvt_bist_tests::owns(name)) begin
             lvt_bist_tests bist;
             bist = new(this);
@@ -1086,4 +1092,5 @@ package lvt_tests_pkg;
 
   `include "lvt_tests_proto.sv"
   `include "lvt_tests_bist.sv"
+  `include "lvt_tests_cover.sv"
 endpackage

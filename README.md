@@ -117,7 +117,7 @@ synthesis figures come from `make synth-unit`.
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 each of UART, SPI, I2C, CAN and LIN | `make xcheck` |
 | Mutants | every one killed or proved equivalent | 43 of 54 rows killed, 1 proved equivalent by eqy, 2 waived, 8 lines gone (see `dv/mutants/results.md`) | `make ci`, `make mutants` |
 | 64 MHz at the slow corner, pre-placement | no negative slack, 1.56 ns kept for wires | missed in `lvt_bitrec` and margin missed in `lvt_seq` (below) | `make synth-unit` |
-| Line and branch coverage of `rtl/` | at least 90% each, every covergroup bin hit | 99.8% of lines, 99.4% of branches, 138 of 142 bins hit, on the unit suites and 72 of 88 top-level runs (see Coverage) | `make coverage` (its steps run by hand) |
+| Line and branch coverage of `rtl/` | at least 90% each, every covergroup bin hit | 99.8% of lines, 99.4% of branches, 142 of 142 bins hit, on the unit suites and 74 top-level runs (see Coverage) | `make coverage` (its steps run by hand) |
 | Self-test stuck-at coverage | at least 90% | 37.3% on a sample of 8,192 faults (see Self-test fault coverage) | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3 --jobs 7"` |
 
 `make synth-unit` times each unit alone with the large build's parameters
@@ -213,17 +213,20 @@ parts of `dv/tests/tests.list`, then
 | Branches of `rtl/` | at least 90% | 99.4% (1,168 of 1,175) |
 | Files below 90% | | `lvt_regs_check.sv` branches, 88.9% (16 of 18) |
 | Exclusions | each with a reason | 4 entries, 8 points |
-| Covergroup bins | every bin hit | 138 of 142 hit |
+| Covergroup bins | every bin hit | 142 of 142 hit |
 
-The runs were every run of the eight unit scripts in both builds and 72 of the
-88 top-level runs: every directed run of both builds, `spi_random` large seed
-2, `uart_random` large seed 1, `spi_random` small seed 4 and `can_random`
-small seed 202. The other 16 random runs were not measured. The covergroup
-counts of the 10 self-test runs were dropped before the report, because those
-runs swap their test environment and the freed covergroups left garbage
-counts of up to 2^32-1 in their files. Their line and branch counts were
-kept. The testbench now keeps one covergroup object for the whole run, which
-was built only with `verilator --lint-only` and not run.
+The runs were every run of the eight unit scripts in both builds, 72 of the
+88 top-level runs of the list as it was (every directed run of both builds,
+`spi_random` large seed 2, `uart_random` large seed 1, `spi_random` small seed
+4 and `can_random` small seed 202), and two runs of the small build with the
+changed testbench below (`wide_holdoff` seed 48 and `bist_slot` seed 302). The
+other 16 random runs were not measured. The covergroup
+counts of the 10 self-test runs were dropped before the report, because
+their files held garbage counts of up to 2^32-1. Those runs swap their test
+environment, and we take the counts to come from the covergroups of the freed
+one. Their line and branch counts were kept. The testbench now keeps one
+covergroup object for the whole run, and `bist_slot` small with it wrote
+counts of at most 12.
 
 Lines and branches that no run reached:
 
@@ -235,15 +238,12 @@ Lines and branches that no run reached:
 - `lvt_bitrec_spi.sv`: the overflow of the SPI decision lanes.
 - `lvt_bitrec_line.sv`: the saturation of the recessive-time count.
 
-Covergroup bins with no hit, and the run that should hit them:
-
-- `cg_front.cp_margin.top` (a setup or hold margin of 255) and
-  `cg_front.cp_pulse_limit.top` (a pulse limit of 2^32-1): `seq_random` draws
-  them in a few percent of its configurations and did not in its 10 per build.
-- `cg_limits.cp_holdoff_events.top` (event holdoff of 2^24): `seq_random`, as
-  above, or a directed run such as `event_holdoff` at its top value.
-- `cg_limits.cp_timer.minimum` (a timer of SPC samples that a branch uses):
-  `seq_random`, whose timer draw starts at SPC.
+Before `wide_holdoff`, four bins had no hit in the list: a qualifier margin
+of 255, a pulse limit of 2^32-1, an event holdoff of 2^24 and a timer of SPC
+samples. `seq_random` draws them in a few percent of its configurations and
+did not in its 10 per build. `wide_holdoff` hits all four, and it has run in
+the small build only (237 records, all matched). The large build has not been
+built with it.
 
 Overhead of the coverage flags, in CPU seconds (user and system for builds,
 user for runs), measured side by side on the shared machine:
@@ -425,12 +425,11 @@ built yet, with its reason.
 - sigrok-cli's can decoder checks neither CRC nor stuffing, so CAN CRC and
   stuff errors are compared with the generated stream only, and remote frames
   in the cross-check use DLC 0.
-- `make coverage` fails on four covergroup bins with no hit (a qualifier
-  margin of 255, a pulse limit of 2^32-1, an event holdoff of 2^24 and a timer
-  of SPC samples), because no run of the list draws them. Lines and branches
-  are above 90%. The coverage was measured on the unit suites and 72 of the 88
-  top-level runs, and `make ci` with coverage on has not been run, so its time
-  is estimated only (see Coverage).
+- The coverage was measured on the unit suites and 74 top-level runs, with 16
+  random runs of the list left out, and `make coverage` and `make ci` with
+  coverage on have not been run as a whole, so the time of `make ci` is
+  estimated only (see Coverage). `wide_holdoff` runs in the small build only,
+  because the large build was not built with it in time.
 - There is no `formal` target yet, and the synthesized netlist
   has not been simulated except for the two self-test units in
   `make bist-coverage`.
