@@ -209,6 +209,10 @@ i2c_restart_address    a repeated START inside a matching 7-bit address gives no
 i2c_address_format     7-bit and 10-bit address comparators against both kinds of transfer
 can_and, lin_and,      data byte (SPI word) 0 == X AND 1 == Y on one slot
 spi_and, i2c_and
+wide_holdoff           event holdoff of 2^24 and time holdoff of 2^40-1 give one record each
+                       over 40 matching UART frames, then both qualifiers at the top of their
+                       ranges (margins of 255, pulse limit 2^32-1) as leaves with a timer of
+                       SPC samples that restarts state 0 (small build only so far)
 =====================  ========================================================================
 
 A word with a false start and three real decisions cannot occur at 8 samples
@@ -603,7 +607,8 @@ instrumented (``dv/coverage/coverage.vlt``).
 
 The counts of a point are summed over instances, builds and runs, per file,
 line, column and kind, so a parameter branch that only one build takes is
-covered by that build.
+covered by that build. Code that no build elaborates has no point and is not
+counted.
 
 - A line is a source line of a statement block that Verilator counts. It is
   covered when one of the blocks that hold it ran.
