@@ -40,7 +40,7 @@ Layout flow
 ``syn/pnr.sdc``, each in its own folder ``build/pnr/<unit>``. The unit is
 named by ``PNR_UNIT`` (``front``, ``slot``, ``tree``, ``seq``, ``stamp``,
 ``regs``, ``bist``, or ``small`` for the whole top), and the design is the
-module ``lvt_<unit>``. The sources are the small build's file list as it
+module ``lvt_<unit>`` (``lvt_top_small`` for ``small``). The sources are the small build's file list as it
 stands, and a unit takes those of the small build's parameters that its own
 module declares. ``make pnr-<unit>`` lays out one unit, and ``make
 pnr-report`` prints the table of the finished ones.
@@ -48,7 +48,7 @@ pnr-report`` prints the table of the finished ones.
 The settings common to every unit are:
 
 - slang front end, ``SYNTH_ARGS = -noabc`` so that adders keep the flow's
-  Kogge-Stone structure, no memory inference above 4,096 bits
+  Kogge-Stone structure, and a memory over 4,096 bits stops synthesis
 - core utilization 40% with a square core placed 20 µm inside the die, which
   keeps the smallest unit's core well above the 100 µm that the power ring
   needs, and a placement density of 0.60
