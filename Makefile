@@ -88,7 +88,12 @@ LONG_UNITS := bitrec seq dec tree front
 TEST_JOBS := $(BUILDS:%=$(LOGS)/top-%.status) $(LOGS)/top.status \
   $(foreach unit,$(foreach long,$(LONG_UNITS),$(filter $(long),$(UNITS))) \
   $(filter-out $(LONG_UNITS),$(UNITS)) model xcheck,$(LOGS)/$(unit).status)
-CHECK_JOBS := $(BUILDS:%=$(LOGS)/lint-%.status) $(BUILDS:%=$(LOGS)/elab-%.status)
+CHECK_JOBS := $(BUILDS:%=$(LOGS)/lint-%.status) $(BUILDS:%=$(LOGS)/elab-%.status) $(LOGS)/formal.status
+
+# The proofs run one at a time inside ci, on one job slot
+$(LOGS)/formal.status:
+	@$(call timed,FORMAL_JOBS=1 bash dv/formal/run.sh dv/formal/proofs.list > $(LOGS)/formal.log 2>&1,$(LOGS)/formal.time); \
+	  echo $$? > $@
 
 report_lint = for build in $(BUILDS); do \
   if [ "$$(cat $(LOGS)/lint-$$build.status 2>/dev/null)" = 0 ]; then echo "lint $$build: ok"; \
@@ -97,6 +102,7 @@ report_elab = for build in $(BUILDS); do \
   if [ "$$(cat $(LOGS)/elab-$$build.status 2>/dev/null)" = 0 ]; then cat $(LOGS)/elab-$$build.log; \
   else echo "elab $$build: FAIL (see build/elab-$$build/yosys.log)"; cat $(LOGS)/elab-$$build.log; \
   status=1; fi; done
+report_formal = cat $(LOGS)/formal.log; [ "$$(cat $(LOGS)/formal.status 2>/dev/null)" = 0 ] || status=1
 report_test = passed=0; failed=0; for suite in $(SUITES); do \
   if [ "$$(cat $(LOGS)/$$suite.status 2>/dev/null)" = 0 ]; then \
     passed=$$((passed + 1)); echo "PASS $$suite: $$(tail -n 1 $(LOGS)/$$suite.log)"; \
@@ -142,7 +148,7 @@ ci: export MUTANT_GATE := 1
 ci: COVERAGE := 1
 ci:
 	@start=$$(date +%s); rm -rf $(COVERAGE_DIR); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS) $(MUTANT_JOBS)); \
-	$(report_lint); $(report_elab); $(report_test); $(report_coverage); $(report_mutants); \
+	$(report_lint); $(report_elab); $(report_formal); $(report_test); $(report_coverage); $(report_mutants); \
 	times > $(LOGS)/ci.cpu; \
 	echo "ci: $$(( $$(date +%s) - start )) s with $(JOBS) jobs, $$($(cpu_seconds) $(LOGS)/ci.cpu) s of CPU," \
 	  "load average $$(cut -d' ' -f1 /proc/loadavg) at the end"; exit $$status
