@@ -537,12 +537,12 @@ No.  Unit       Param.  Engine           Depth               Result  Property
                                                                      clocks after its fire maps (cycles 9 and 11 of the
                                                                      pipeline table)
 5    lvt_regs   D       smtbmc bitwuzla  k-induction, k = 3  pass    the active set changes only in the clock after a
-                                                                     software commit, and every commit steps the epoch
+                                                                     software commit (MODE included, so a self-test
+                                                                     session's commit keeps it), and every commit
+                                                                     steps the epoch
 5    lvt_regs   D       smtbmc bitwuzla  depth 7             pass    the commit copies the shadows (MODE, HOLDOFF_CTRL
                                                                      to HOLDOFF_EVENTS, BRANCH of state 0 branch 0,
                                                                      COUNTER_CTRL and COUNTER_LIMIT 0)
-5    lvt_regs   D       smtbmc bitwuzla  depth 6             fail    MODE keeps its active value at a self-test
-                                                                     session's commit
 6    lvt_regs   D       smtbmc bitwuzla  k-induction, k = 3  pass    PREADY low in reset and high after it, no commit,
                                                                      DISARM or session start in reset, PRDATA 0 outside
                                                                      a read, PSLVERR only in an access, on every
@@ -559,9 +559,7 @@ No.  Unit       Param.  Engine           Depth               Result  Property
 Parameters: A is SPC 4, one slot, 2 states, 1 counter, 1 timer and 2
 conditions. B is SPC 4 and 2 lanes. C is SPC 8. D is 4 channels, SPC 8, one
 slot, 2 states, 1 counter, 1 timer and 2 conditions. A depth marks a bounded
-proof and counts clocks from reset. k-induction and abc pdr are unbounded. The
-MODE row fails on the current RTL and runs in ``make formal-known`` (see the
-README's known issues).
+proof and counts clocks from reset. k-induction and abc pdr are unbounded.
 
 The harnesses assume the following, and nothing beyond it is proven:
 

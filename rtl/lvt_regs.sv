@@ -408,7 +408,7 @@ module lvt_regs
       if (write_en && hit_mode && pstrb_i[0]) begin
         single_shot_sh_q <= pwdata_i[0];
       end
-      if (commit_o) begin
+      if (arm_commit) begin
         single_shot_act_q <= single_shot_sh_q;
       end
       commit_refused_q <= commit_refused_d;

@@ -330,21 +330,12 @@ module lvt_regs_props
       };
   assign active_rest = active[$bits(active_t)-1:1];
 
-  // MODE is copied at a session's commit as well, which the specification does not allow. The
-  // strict check is kept apart as a known failure (LVT_FV_KNOWN).
-`ifdef LVT_FV_KNOWN
-  localparam bit Strict = 1'b1;
-`else
-  localparam bit Strict = 1'b0;
-`endif
-
   // History for the one-clock checks
   logic started_q;
   logic copy_q;
   logic step_q;
   active_t active_q;
   logic [$bits(active_t)-2:0] active_rest_q;
-  logic bist_only_q;
   logic [EpochW-1:0] epoch_q;
   holdoff_cfg_t expect_holdoff_q;
   branch_cfg_t expect_branch_q;
@@ -360,7 +351,6 @@ module lvt_regs_props
       step_q <= 1'b0;
       active_q <= '0;
       active_rest_q <= '0;
-      bist_only_q <= 1'b0;
       epoch_q <= '0;
       expect_holdoff_q <= '0;
       expect_branch_q <= '0;
@@ -374,7 +364,6 @@ module lvt_regs_props
       step_q <= commit_o;
       active_q <= active;
       active_rest_q <= active_rest;
-      bist_only_q <= bist_commit_i && !Strict;
       epoch_q <= epoch_o;
       expect_holdoff_q <= expect_holdoff;
       expect_branch_q <= expect_branch;
@@ -409,7 +398,7 @@ module lvt_regs_props
     if (commit_o) assert (!disarm_o);
 
     // Active set
-    if (started_q && !copy_q) assert (active.single_shot == active_q.single_shot || bist_only_q);
+    if (started_q && !copy_q) assert (active.single_shot == active_q.single_shot);
     if (started_q && !copy_q) assert (active_rest == active_rest_q);
     if (started_q && step_q) assert (epoch_o != epoch_q);
 `ifdef LVT_FV_SHADOW
@@ -478,7 +467,7 @@ module lvt_regs_props
 
   p_mode_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      started_q && !(commit_o && !bist_commit_i) && !(bist_commit_i && !Strict)
+      started_q && !(commit_o && !bist_commit_i)
       |=> single_shot_o == $past(
       single_shot_o
   ))

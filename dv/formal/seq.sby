@@ -15,15 +15,19 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --unroll-limit=1000000 --top lvt_seq_fv lvt_pkg.sv lvt_seq_pkg.sv lvt_seq_table.sv lvt_seq_first.sv lvt_seq_slot_ctrl.sv lvt_seq.sv lvt_seq_props.sv lvt_seq_fv.sv
+read_slang -D SYNTHESIS -D FORMAL --unroll-limit=1000000 --top lvt_seq_fv lvt_pkg.sv lvt_regs_pkg.sv lvt_bist_pkg.sv lvt_seq_pkg.sv lvt_seq_table.sv lvt_seq_first.sv lvt_seq_count.sv lvt_seq_observe.sv lvt_seq_slot_ctrl.sv lvt_seq.sv lvt_seq_props.sv lvt_seq_fv.sv
 prep -top lvt_seq_fv
 
 [files]
 ../../rtl/lvt_pkg.sv
+../../rtl/lvt_regs_pkg.sv
+../../rtl/lvt_bist_pkg.sv
 ../../rtl/lvt_seq_pkg.sv
 ../../rtl/lvt_assert.svh
 ../../rtl/lvt_seq_table.sv
 ../../rtl/lvt_seq_first.sv
+../../rtl/lvt_seq_count.sv
+../../rtl/lvt_seq_observe.sv
 ../../rtl/lvt_seq_slot_ctrl.sv
 ../../rtl/lvt_seq.sv
 lvt_seq_props.sv
