@@ -210,3 +210,80 @@ a review.
      - Model self-test (CAN first frame after a commit), top-level
        ``can_stuff_id`` and ``can_and``.
 
+
+Review of the changed plan
+--------------------------
+
+A later review worked cases through the rebuilt bit-recovery loop, the CAN
+frame start, the self-test test points and the layout plan. Two of its rows
+came from weaknesses that the built design had listed: a false start that
+took one of three decision steps, and a CAN frame lost after an error frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 21
+     - CAN at 8 samples per bit, sample point 4, bus 3% fast, data bytes 0x07
+       then 0x87, so a recessive-to-dominant edge comes only every 10 bits.
+       Each gap drifts 2.4 samples, but commit capped SJW at 2 and the floor
+       also capped the correction. After five gaps the sample reads the next
+       bit, and a good frame gives a stuff or CRC error.
+     - high
+     - Commit allows ``T - SJW`` down to 5, so SJW 3 at a period of 8. The
+       floor moves only the decision sample, and the bit timing stays on the
+       realigned point. The specification states the sample-point and SJW
+       envelope in which back-to-back frames are followed at 3%.
+     - Top-level ``can_sjw_gap`` and ``can_back_to_back`` (both edges of the
+       envelope) in both builds, and about one CAN configuration in 14 of the
+       CAN random draw.
+   * - 22
+     - Large build, UART 8N1 at 8 samples per bit, sample point 4, glitch
+       filter off, 2-sample noise after the stop bit. False starts checked at
+       5 and 10 push the real start to a fourth loop step, and the start bit
+       is lost or misplaced.
+     - high
+     - Every falling edge is a start candidate, and the first one whose start
+       decision reads low starts the frame. A false start takes no lane and
+       no loop step. After a false start the candidates are the edges in the
+       word of its start sample and the word before.
+     - Top-level ``uart_glitch_start`` in both builds (sample points 2 and 4)
+       and the bitrec unit test ``uart_glitch``. The test plan explains why a
+       false start and three real decisions cannot share one word.
+   * - 23
+     - UART 8N1 at 8 samples per bit, bus 3% fast, back-to-back frames: stop,
+       start and data bit 0 at positions 0, 6 and 14 of one word. A decoder
+       that takes two steps a word drops data bit 0.
+     - medium
+     - The decoders take ``DECISION_LANES`` steps a word, and each asserts
+       that every valid lane of a word is stepped through.
+     - The lane assertion of the UART, LIN and CAN decoders in every
+       top-level run, with ``uart_boundary_three`` and ``uart_glitch_start``.
+   * - 24
+     - After an error frame, observer at 8 samples per bit, sample point 3,
+       bus 3% slow. The 8-bit error delimiter can hold nine recessive
+       decisions, so an overload flag in the first intermission bit was taken
+       as a start of frame.
+     - medium
+     - Bit recovery counts recessive samples since the last rising edge. A
+       hard sync, and with it a start of frame, needs ``ceil(9.5 x T)`` of
+       them, which takes a frame in the third intermission bit (at least 9.7
+       periods) and never an overload flag (at most 9.27). The 11-bit wait
+       after an error is gone.
+     - Top-level ``can_overload`` in both builds (-3%, 0 and +3%, sample
+       points of 50% and 75%), the CAN unit test and the model self-test.
+   * - 25
+     - The rebuilt loop as first written (lookup, compare, select, add per
+       step) is about 24 gate levels a step, so three steps need 14.4 to 18 ns
+       against 14.0 ns usable with the wire margin.
+     - high
+     - The candidate stage tabulates the step outcomes for every start
+       position, and the loop chains up to three table picks.
+     - ``make synth-unit`` on ``lvt_slot``. Not met: the rebuilt loop still
+       has 8-bit compares in each step and reaches -0.990 ns with 46,252
+       cells of bit recovery per slot (see the README's known issues).

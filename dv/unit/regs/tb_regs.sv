@@ -234,7 +234,7 @@ class regs_ref;
         sample = {shadow[addr+4][24:0], shadow[addr+8][15:8]};
         sjw    = shadow[addr+12][23:0];
         return period < 8 * 256 || period > (longint'(1) << 32) || sample >= period ||
-            period - 256 * sjw < 6 * 256;
+            period - 256 * sjw < 5 * 256;
       end
       "SLOT_SAMPLE": return {w[24:0], shadow[addr+4][15:8]} < 256;
       "SLOT_UART": return !(w[3:0] inside {[5 : 9]}) || w[6:4] > 4;
@@ -838,10 +838,10 @@ module tb_regs
     arm_and_check("sample point at T");
     write('h20C, 4);
     write('h208, 10);
+    write('h214, 6);
+    arm_and_check("T - SJW below 5");
     write('h214, 5);
-    arm_and_check("T - SJW below 6");
-    write('h214, 4);
-    arm_and_check("T - SJW at 6");
+    arm_and_check("T - SJW at 5");
     write('h600 + 'h10 * (NUM_STATES - 1) + 12, 32'h0000_0106);
     arm_and_check("branch kind 3 and window");
     write('h600 + 'h10 * (NUM_STATES - 1) + 12, 32'h0000_1104);
