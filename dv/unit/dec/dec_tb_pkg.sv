@@ -1,6 +1,10 @@
 package dec_tb_pkg;
   import lvt_pkg::*;
 
+  // Recessive bits ahead of every CAN start of frame, as for a start in the
+  // third intermission bit. Bit recovery flags a start only past 9.5 periods.
+  localparam int CanIdleBits = 10;
+
   // ONE DECISION OR LINE MARKER
   class dec_event;
     longint unsigned sample;
@@ -271,8 +275,14 @@ package dec_tb_pkg;
     longint unsigned last_decision;
     bit              any_decision;
     int unsigned     frame_count;
-    int unsigned     can_recessive;  // recessive decisions since the last dominant one or error
-    bit              can_short;  // the last frame ended without error
+    int unsigned     can_recessive;  // recessive decisions since the last dominant one
+    bit              can_open;  // a CAN frame is open
+    int              can_seed;  // own stream for the frame-start flags and glitches
+    int unsigned     can_starts;
+    int unsigned     can_short_starts;  // after fewer than CanIdleBits recessive decisions
+    int unsigned     can_flags_open[2];  // flagged decisions in a frame, by value
+    int unsigned     can_flags_idle;  // flagged recessive decisions while idle
+    int unsigned     can_glitches;  // unflagged dominant decisions after the idle
     bit              i2c_partial;  // last transfer left a byte open
     bit              i2c_tight;  // the next START follows at once
     bit              any_start;
@@ -285,6 +295,15 @@ package dec_tb_pkg;
       any_start = 0;
       i2c_tight = 0;
       frame_count = 0;
+      // The CAN flag draws keep to their own stream, so the other protocols
+      // see the same stimulus as before for a given seed.
+      if (!$value$plusargs("verilator+seed+%d", can_seed)) can_seed = 1;
+      $display("tb_dec: CAN flag stream seeded with %0d", can_seed);
+      can_starts = 0;
+      can_short_starts = 0;
+      can_flags_open = '{0, 0};
+      can_flags_idle = 0;
+      can_glitches = 0;
     endfunction
 
     function longint unsigned word_of(longint unsigned sample);
@@ -599,8 +618,20 @@ package dec_tb_pkg;
       return lane;
     endfunction
 
+    function bit can_draw(int unsigned one_in);
+      return ($unsigned($random(can_seed)) % one_in) == 0;
+    endfunction
+
+    // Bit recovery flags only the start of frame, which is set by the caller.
+    // Every other flag is drawn at random where the decoder must ignore it:
+    // on any decision inside a frame, and on recessive decisions while idle.
     function void can_bit(bit value, fe_lane_t lane, fe_marker_t marker, int unsigned period);
-      void'(add_decision(cursor + bit_gap(period), value, 0, lane, marker));
+      bit flag;
+      flag = can_open ? can_draw(6) : value && can_draw(3);
+      if (flag && can_open) can_flags_open[value]++;
+      else if (flag) can_flags_idle++;
+      void'(add_decision(cursor + bit_gap(period), value, flag, lane, marker));
+      events[events.size()-1].starts_frame = 0;
       can_recessive = value ? can_recessive + 1 : 0;
     endfunction
 
@@ -614,8 +645,7 @@ package dec_tb_pkg;
 
     // Error flag, error delimiter and intermission after a fault
     function void can_error_tail(int unsigned period);
-      can_recessive = 0;
-      can_short = 0;
+      can_open = 0;
       can_idle(6, 0, period);
       can_idle(9, 1, period);
     endfunction
@@ -649,9 +679,23 @@ package dec_tb_pkg;
       stop.abort = 1;
       stop.field = FIELD_NONE;
 
-      // bus idle before the start of frame, 11 recessive bits after an error or a restart
+      // bus idle before the start of frame
       can_idle(frame.idle_bits, 1, cfg.period);
-      while (can_recessive < (can_short ? 9 : 11)) can_idle(1, 1, cfg.period);
+      while (can_recessive < CanIdleBits) can_idle(1, 1, cfg.period);
+
+      // An unflagged dominant decision after the idle is no start of frame.
+      // Now and then the flagged one follows it after less than the idle,
+      // because the decoder must start on the flag and keep no count.
+      if (can_draw(5)) begin
+        can_glitches++;
+        can_idle(1, 0, cfg.period);
+        if (can_draw(2)) begin
+          can_idle(1 + $unsigned($random(can_seed)) % (CanIdleBits - 1), 1, cfg.period);
+        end else begin
+          while (can_recessive < CanIdleBits) can_idle(1, 1, cfg.period);
+        end
+      end
+      if (can_recessive < CanIdleBits) can_short_starts++;
 
       // fields before stuffing
       bits.push_back(0);
@@ -738,7 +782,14 @@ package dec_tb_pkg;
         end
         if (n == bits.size()) break;
         can_bit(bits[n], lanes[n], n == 0 ? start : none, cfg.period);
-        if (n == 0) events[events.size()-1].starts_frame = 1;
+        if (n == 0) begin
+          events[events.size()-1].sof = 1;
+          events[events.size()-1].starts_frame = 1;
+          can_open = 1;
+          can_starts++;
+        end
+        // A CRC error ends the frame at the last CRC bit, before a stuff bit that may follow.
+        if (frame.fault == CAN_BAD_CRC && n == bits.size() - 1) can_open = 0;
         if (n > 0 && bits[n] == run_value) run_length++;
         else run_length = 1;
         run_value = bits[n];
@@ -780,7 +831,7 @@ package dec_tb_pkg;
         // A dominant last bit starts an overload frame and is no error.
         if (frame.fault == CAN_BAD_EOF && k == 6 && frame.fault_index == 6) begin
           can_bit(0, can_lane(CAN_EOF, 0, 0, 6, 0, 1), none, cfg.period);
-          can_short = 1;
+          can_open = 0;
           can_idle(6, 0, cfg.period);
           can_idle(9, 1, cfg.period);
           return;
@@ -795,8 +846,8 @@ package dec_tb_pkg;
         end
         can_bit(1, can_lane(CAN_EOF, 1, 6 - k, 6, k == 0, k == 6), none, cfg.period);
       end
-      can_short = 1;
-      // An overload flag starts after only 8 recessive bits, so it is no start of frame.
+      can_open = 0;
+      // An overload flag starts after only 8 recessive bits, so bit recovery does not flag it.
       if (frame.overload) begin
         can_idle(6, 0, cfg.period);
         can_idle(9, 1, cfg.period);
@@ -1112,7 +1163,7 @@ package dec_tb_pkg;
           for (int f = 0; f < int'(cfg.frames); f++) lin_frame_events(cfg);
         end else if (cfg.can) begin
           can_recessive = 0;
-          can_short = 0;
+          can_open = 0;
           for (int f = 0; f < int'(cfg.frames); f++) can_frame_events(cfg);
         end else begin
           for (int f = 0; f < int'(cfg.frames); f++) uart_frame_events(cfg);

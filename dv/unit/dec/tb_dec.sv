@@ -442,6 +442,15 @@ module tb_dec
              checked_words, checked_lanes, checked_markers, commits, resets);
     $display("tb_dec: %0d words with two frame starts", two_start_words);
     foreach (seen_id[id]) $display("tb_dec:   %-16s %0d", id.name(), seen_id[id]);
+    $display("tb_dec: CAN starts of frame %0d, %0d of them after a short idle", gen.can_starts,
+             gen.can_short_starts);
+    $display("tb_dec: CAN flags on %0d dominant and %0d recessive decisions in frames",
+             gen.can_flags_open[0], gen.can_flags_open[1]);
+    $display("tb_dec: CAN flags on %0d recessive decisions while idle", gen.can_flags_idle);
+    $display("tb_dec: CAN unflagged dominant decisions after the idle %0d", gen.can_glitches);
+    if (gen.can_starts == 0 || gen.can_short_starts == 0 || gen.can_flags_open[0] == 0
+        || gen.can_flags_idle == 0 || gen.can_glitches == 0)
+      report("a case of the CAN frame-start flag was never drawn");
     wait (i2c_bench.done);
     if (i2c_bench.errors != 0) report("I2C bit recovery testbench failed");
     if (errors != 0) begin
