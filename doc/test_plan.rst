@@ -475,9 +475,13 @@ bitrec       every decision and marker to the sample against a per-sample refere
              start bit, with three (two) decisions in the stop word and the start and
              data bit 0 samples worked out by hand
 dec          field-event words of UART, SPI, CAN, LIN and I2C frames with errors,
-             commits mid-frame, resets; I2C bit recovery against a per-sample
-             reference (START and repeated START in one word, STOP after an
-             acknowledged byte, repeated START after an SCL rise, SCL at the floor)
+             commits mid-frame, resets; the CAN frame-start flag on every start
+             of frame, at random on decisions inside frames and on recessive
+             decisions while idle, unflagged dominant decisions after the idle,
+             and flagged starts after less than ten recessive decisions; I2C bit
+             recovery against a per-sample reference (START and repeated START in
+             one word, STOP after an acknowledged byte, repeated START after an
+             SCL rise, SCL at the floor)
 can          the CAN decoder against an independent frame builder and destuffing
              receiver: standard and extended, data and remote frames, DLC 0 to 15,
              stuff bit after the last identifier bit, stuff, CRC, form and ACK
