@@ -66,7 +66,8 @@ Review of the plan
        the frame.
      - high
      - Bitrec hard-syncs on a falling edge after at least nine recessive
-       decisions.
+       decisions. Row 24 later replaced the count of decisions by
+       ``ceil(9.5 x T)`` samples of recessive line.
      - Bitrec unit test ``can_error`` (back-to-back frames at +3% and -3% with the start of frame in the second and third intermission bits). The top-level ``can_back_to_back`` is a known failure of its stimulus (see the README).
    * - 7
      - Single shot done, comparator changed, ARM. A byte decided before the ARM
@@ -140,9 +141,10 @@ Second review
      - The fix first taken (a start of frame after nine recessive decisions
        after an error) was returned to the architecture's rule of 11 when the
        CAN field events were specified. Nine apply only after a frame that
-       ended without error. The case stands as a known issue in the README.
-     - CAN decoder unit test (a frame after an error needs 11 recessive
-       decisions). The lost frame after an error is not covered.
+       ended without error. Row 24 later replaced both counts by
+       ``ceil(9.5 x T)`` samples of recessive line.
+     - Top-level ``can_overload`` (a frame in the third intermission bit
+       after an error frame, at -3%, 0 and +3%).
    * - 15
      - Event holdoff of 1 counting the triggering condition: the first counted
        event ends the holdoff on its own sample and also triggers, so every

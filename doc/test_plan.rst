@@ -100,9 +100,9 @@ The generator keeps a few streams inside what sigrok decodes. CAN rate
 mismatch stays within the oscillator tolerance of the drawn SJW and sample
 point (at most 1%), remote frames carry DLC 0, and enhanced LIN checksums
 avoid identifiers 62 and 63, which sigrok checks as enhanced. Each CAN case
-starts with 11 to 12 idle bit periods, which are the 11 recessive decisions
-that the decoder needs before its first start of frame, so the first frame
-is compared too.
+starts with 11 to 12 idle bit periods, more than the ``ceil(9.5 x T)``
+samples of recessive line that a start of frame needs, so the first frame is
+compared too.
 
 Top level
 ---------
@@ -455,6 +455,38 @@ bist_reset (TREE)  50.7 s          23.8 s
 ``dv/model/test/run.sh`` builds and runs both model checks in 53 s on the
 shared machine.
 
+Self-test fault coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make bist-coverage`` measures the single stuck-at coverage of a TREE
+session (seed 1, 65,536 words) on ``lvt_tree`` and ``lvt_seq`` of the large
+build. Yosys maps the two units and the record MISR input former to simple
+gates (``dv/bist_coverage/lvt_cov_tree_seq.sv``), and a Verilator run of the
+RTL session gives the tree and sequencer inputs, which must equal the stream
+that ``dv/bist_coverage/patterns.py`` builds from the specification word by
+word. kyupy reads the netlist, and ``dv/bist_coverage/faultsim.py`` simulates
+the faults:
+
+- The good machine runs once, and the value of every net at every clock is
+  stored. Its signature must equal the RTL session's.
+- Faults run 64 to a group, ordered by the first flip-flop or output that
+  they reach, and each faulty machine is kept as its difference from the
+  good machine. Only gates that read a differing net or hold a fault site
+  are evaluated.
+- A fault is detected at the first clock in which the record MISR input
+  (``record_term_o``) or its step differs from the good machine, and it is
+  dropped there. Later cancellation in the MISR (about 2^-96) and aliasing
+  in the 32-bit signature shift (about 2^-32) are ignored.
+- 192 faults also run through the earlier word-parallel kernel, and the run
+  fails when any verdict differs.
+- The run prints the coverage of each unit and the total, and writes every
+  undetected fault to ``build/bist_coverage/undetected.tsv``.
+
+Every collapsed fault is simulated by default. ``BIST_COV_ARGS="--sample N"``
+takes a uniform sample instead, and ``BIST_COV_JOBS`` sets the forked
+workers. At about 65 faults a second on four loaded cores, a full run of the
+701,121 collapsed faults takes about three hours.
+
 Unit testbenches
 ----------------
 
@@ -692,6 +724,19 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn once across the
 units, half in control logic, each with the test that should catch it.
 ``make mutants`` applies each to a copy and runs its test.
+
+CI time
+-------
+
+``make ci`` ends with its wall time, the CPU seconds of all its jobs and the
+load average. Each job leaves its wall, user and system seconds in
+``build/logs/*.time``, and each top-level run in
+``build/tb-runs/*.result.time``. The jobs start longest first: the two
+top-level testbench builds and their 2,500-frame random runs, then the unit
+suites, the model, the cross-check, lint, elab and the proofs, and each
+unit's mutant rows once that unit's suite has passed. A top-level run waits
+for z3 at every ``randomize()`` call, so on a loaded machine its wall time
+can be many times its CPU time, and runs are best compared by CPU time.
 
 Planned cases
 -------------

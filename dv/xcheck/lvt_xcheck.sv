@@ -666,8 +666,8 @@ module lvt_xcheck;
       $sformatf(" mismatch_ppm %0d", mismatch_ppm)
     };
 
-    // Bit recovery decides from the first sample after the commit, and the
-    // decoder needs 11 recessive decisions before the first start of frame.
+    // The first start of frame needs 9.5 bit periods of recessive line after
+    // the commit.
     test.stream.set(LineData, 1);
     test.stream.run_to(LeadWords * test.build.spc + 11 * period_fixed / FracScale +
                        $urandom_range(period_fixed / FracScale, 1));

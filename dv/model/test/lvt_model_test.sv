@@ -1326,8 +1326,8 @@ module lvt_model_test;
 
     // CAN FRAMES
     // T = 16, SP = 12, SJW 2. A dominant bit at 32 starts the decisions, and
-    // the frame's start of frame comes at 256, after more than 11 recessive
-    // decisions. Bus bit k of the frame is decided at 268 + 16 k.
+    // the frame's start of frame comes at 256, after more than 9.5 T of
+    // recessive line. Bus bit k of the frame is decided at 268 + 16 k.
     localparam int unsigned CanStart = 256;
 
     bit can_bus[$];  // bus bits from the start of frame
