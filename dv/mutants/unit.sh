@@ -46,8 +46,8 @@ case "$unit" in
     ;;
   bitrec)
     top=tb_bitrec
-    sources="rtl/lvt_pkg.sv rtl/lvt_bitrec_line.sv rtl/lvt_bitrec_nco.sv rtl/lvt_bitrec_spi.sv
-      rtl/lvt_bitrec_i2c.sv rtl/lvt_bitrec.sv dv/unit/bitrec/bitrec_tb_pkg.sv dv/unit/bitrec/tb_bitrec.sv"
+    sources="$(grep -E '^rtl/lvt_(pkg|bitrec[a-z0-9_]*)\.sv$' rtl/large.f | tr '\n' ' ')
+      dv/unit/bitrec/bitrec_tb_pkg.sv dv/unit/bitrec/tb_bitrec.sv"
     pass='^PASS '
     ;;
   dec)
@@ -72,8 +72,9 @@ case "$unit" in
   seq)
     top=tb_seq
     options="--unroll-count 4"
-    sources="rtl/lvt_pkg.sv rtl/lvt_seq_pkg.sv rtl/lvt_seq_slot_ctrl.sv rtl/lvt_seq_table.sv
-      rtl/lvt_seq_first.sv rtl/lvt_seq.sv dv/unit/seq/seq_tb_pkg.sv dv/unit/seq/tb_seq.sv"
+    sources="rtl/lvt_pkg.sv rtl/lvt_bist_pkg.sv rtl/lvt_seq_pkg.sv rtl/lvt_seq_slot_ctrl.sv
+      rtl/lvt_seq_table.sv rtl/lvt_seq_first.sv rtl/lvt_seq_count.sv rtl/lvt_seq_observe.sv rtl/lvt_seq.sv
+      dv/unit/seq/seq_tb_pkg.sv dv/unit/seq/tb_seq.sv"
     pass='^tb_seq PASS'
     ;;
   regs)
