@@ -49,7 +49,7 @@ they are run.
 
 ## Current table
 
-The table has 54 rows. Rows m31 to m53 were drawn on commit 708e398: seven
+The table has 61 rows. Rows m31 to m53 were drawn on commit 708e398: seven
 replace rows whose lines are gone (m31 and m32 for m08 and m18 in
 `lvt_cmp.sv`, m33 for m28 in `lvt_cond.sv`, m34 and m35 for m09 and m10 in
 `lvt_seq.sv`, m36 for m19 in `lvt_bitrec_nco.sv`, m37 for m25 in
@@ -67,82 +67,132 @@ rtl/lvt_regs.sv`, one call per lost row as for m31 to m37. The same calls
 rerun on a clone at 708e398 give m31 to m37 exactly as they stand in the
 table.
 
+Rows m55 to m61 replace seven rows whose lines went with the bit recovery
+rebuild and the sequencer split: m03, m04, m21, m22 and m36 (all data rows of
+the old `lvt_bitrec_nco.sv`), and m34 (control) and m35 (data) of
+`lvt_seq.sv`. The lookup of `run.sh` finds none of their old texts in their
+files. Some of the texts now sit in other files (m04 in `lvt_bitrec_spi.sv`,
+m22 in `lvt_bitrec_line.sv`, m35 in `lvt_seq_count.sv`), but a row is only
+looked up in its own file, so these count as line gone. The replacements were
+drawn on commit faf1206 with two calls, one per unit, each keeping the class
+of the rows it replaces:
+
+- `ADD_CONTROL=0 ADD_DATA=5 bash dv/mutants/draw.sh rtl/lvt_bitrec_time.sv
+  rtl/lvt_bitrec_cand.sv rtl/lvt_bitrec_nco.sv rtl/lvt_bitrec_wide.sv` gave
+  m55 to m59 from the files that now hold the old `lvt_bitrec_nco.sv` logic.
+- `ADD_CONTROL=1 ADD_DATA=1 bash dv/mutants/draw.sh rtl/lvt_seq_count.sv` gave
+  m60 and m61 from the file that now holds the hold-off and timer logic of
+  `lvt_seq.sv`.
+
+The script gave these rows the top-level list as their test, because the bit
+recovery unit script takes its sources from `rtl/large.f` and no longer names
+them. Before the table was committed each new row got the `unit.sh` command of
+the other rows of its unit.
+
 Row tests by testbench:
 
 | testbench | rows | command |
 | --- | --- | --- |
 | front | m01, m02 | `unit.sh front large -GCLOCKS=5000` |
-| bitrec | m03, m04, m19, m21 to m23, m25, m36, m37, m40, m41 | `unit.sh bitrec large` with the ten short tests (`boundary`, `period8`, `can_error`, `can_boundary`, `lin`, `uart_restart`, `spi_random`, `spi_fast`, `sjw_clamp`, `reset_idle`) |
+| bitrec | m03, m04, m19, m21 to m23, m25, m36, m37, m40, m41, m55 to m59 | `unit.sh bitrec large` with the ten short tests (`boundary`, `period8`, `can_error`, `can_boundary`, `lin`, `uart_restart`, `spi_random`, `spi_fast`, `sjw_clamp`, `reset_idle`) |
 | dec | m05, m06, m13 to m17, m38, m39, m44 to m47 | `unit.sh dec large +phases=40 +transfers=300 +i2c_address_stops +lin_idle_markers` |
 | can | m42, m43 | `unit.sh can large +frames=200` |
 | tree | m07, m08, m18, m20, m27, m28, m31 to m33 | `unit.sh tree large` with `random` (2,000 words) and the eight directed tests |
-| seq | m09, m10, m24, m34, m35, m48 to m53 | `unit.sh seq large +configs=10 +words=300` |
+| seq | m09, m10, m24, m34, m35, m48 to m53, m60, m61 | `unit.sh seq large +configs=10 +words=300` |
 | regs | m11, m12, m26, m29, m30, m54 | `unit.sh regs large` |
 
 ## Run on the current commit
 
-The fourth pass ran `make mutants JOBS=2` on commit 399d124, the commit that
-added m54, with every baseline passing on its unmutated copy.
+The fifth pass ran the 31 rows of the bit recovery and sequencer groups (m38
+and m39 among them, which use the decoder testbench) with `nice -n 10 make
+mutants JOBS=2 MUTANT="..."` on commit 9cd96d3, the commit that added m55 to
+m61 and brought the source lists of `unit.sh` in line with the split units.
+The other 30 rows were not rerun, and their results are those of the fourth
+pass on commit 399d124. The bit recovery and sequencer baselines passed. The
+decoder baseline failed (see below), so m38 and m39 were not judged.
 
-| id | file | class | operator | result |
-| --- | --- | --- | --- | --- |
-| m01 | `lvt_qualifier.sv` | control | or_to_and | killed |
-| m02 | `lvt_qualifier.sv` | control | invert_condition | killed |
-| m03 | `lvt_bitrec_nco.sv` | data | one_to_zero | killed |
-| m04 | `lvt_bitrec_nco.sv` | data | one_to_zero | killed |
-| m05 | `lvt_dec_sync.sv` | control | invert_condition | killed |
-| m06 | `lvt_dec_sync.sv` | control | invert_condition | killed |
-| m07 | `lvt_cmp.sv` | control | invert_condition | killed |
-| m08 | `lvt_cmp.sv` | data | and_to_or | line gone |
-| m09 | `lvt_seq.sv` | control | zero_to_one | line gone |
-| m10 | `lvt_seq.sv` | data | lor_to_land | line gone |
-| m11 | `lvt_regs_check.sv` | data | zero_to_one | killed |
-| m12 | `lvt_regs_check.sv` | control | invert_condition | killed |
-| m13 | `lvt_dec_lin.sv` | control | eq_to_ne | killed |
-| m14 | `lvt_dec_i2c.sv` | data | eq_to_ne | killed |
-| m15 | `lvt_dec_lin.sv` | control | one_to_zero | killed |
-| m16 | `lvt_dec_lin.sv` | control | invert_condition | killed |
-| m17 | `lvt_dec_lin.sv` | control | invert_condition | killed |
-| m18 | `lvt_cmp.sv` | control | lor_to_land | line gone |
-| m19 | `lvt_bitrec_nco.sv` | data | zero_to_one | line gone |
-| m20 | `lvt_cmp.sv` | control | land_to_lor | killed |
-| m21 | `lvt_bitrec_nco.sv` | data | and_to_or | killed |
-| m22 | `lvt_bitrec_nco.sv` | data | and_to_or | killed |
-| m23 | `lvt_bitrec.sv` | control | invert_condition | killed |
-| m24 | `lvt_seq.sv` | data | zero_to_one | killed |
-| m25 | `lvt_bitrec.sv` | control | land_to_lor | line gone |
-| m26 | `lvt_regs.sv` | data | one_to_zero | killed |
-| m27 | `lvt_cmp.sv` | data | lor_to_land | killed |
-| m28 | `lvt_cond.sv` | data | land_to_lor | line gone |
-| m29 | `lvt_regs.sv` | data | zero_to_one | line gone (replaced by m54) |
-| m30 | `lvt_regs_cfg.sv` | data | zero_to_one | killed |
-| m31 | `lvt_cmp.sv` | control | one_to_zero | killed |
-| m32 | `lvt_cmp.sv` | data | eq_to_ne | killed |
-| m33 | `lvt_cond.sv` | data | zero_to_one | killed |
-| m34 | `lvt_seq.sv` | control | eq_to_ne | killed |
-| m35 | `lvt_seq.sv` | data | zero_to_one | killed |
-| m36 | `lvt_bitrec_nco.sv` | data | zero_to_one | survived (waived) |
-| m37 | `lvt_bitrec.sv` | control | invert_condition | survived (proved equivalent) |
-| m38 | `lvt_bitrec_i2c.sv` | control | or_to_and | killed |
-| m39 | `lvt_bitrec_i2c.sv` | data | and_to_or | survived (waived) |
-| m40 | `lvt_bitrec_line.sv` | control | invert_condition | killed |
-| m41 | `lvt_bitrec_line.sv` | data | or_to_and | killed |
-| m42 | `lvt_dec_can.sv` | control | one_to_zero | killed |
-| m43 | `lvt_dec_can.sv` | data | one_to_zero | killed |
-| m44 | `lvt_dec_lin.sv` | control | eq_to_ne | killed |
-| m45 | `lvt_dec_lin.sv` | data | index_down | killed |
-| m46 | `lvt_dec_i2c.sv` | data | zero_to_one | killed |
-| m47 | `lvt_dec_i2c.sv` | control | land_to_lor | killed |
-| m48 | `lvt_seq_slot_ctrl.sv` | control | eq_to_ne | killed |
-| m49 | `lvt_seq_slot_ctrl.sv` | data | one_to_zero | killed |
-| m50 | `lvt_seq_first.sv` | control | and_to_or | killed |
-| m51 | `lvt_seq_first.sv` | data | eq_to_ne | killed |
-| m52 | `lvt_seq_table.sv` | control | and_to_or | killed |
-| m53 | `lvt_seq_table.sv` | data | eq_to_ne | killed |
-| m54 | `lvt_regs.sv` | data | eq_to_ne | killed |
+| id | file | class | operator | result | commit |
+| --- | --- | --- | --- | --- | --- |
+| m01 | `lvt_qualifier.sv` | control | or_to_and | killed | 399d124 |
+| m02 | `lvt_qualifier.sv` | control | invert_condition | killed | 399d124 |
+| m03 | `lvt_bitrec_nco.sv` | data | one_to_zero | line gone | 9cd96d3 |
+| m04 | `lvt_bitrec_nco.sv` | data | one_to_zero | line gone | 9cd96d3 |
+| m05 | `lvt_dec_sync.sv` | control | invert_condition | killed | 399d124 |
+| m06 | `lvt_dec_sync.sv` | control | invert_condition | killed | 399d124 |
+| m07 | `lvt_cmp.sv` | control | invert_condition | killed | 399d124 |
+| m08 | `lvt_cmp.sv` | data | and_to_or | line gone | 399d124 |
+| m09 | `lvt_seq.sv` | control | zero_to_one | line gone | 9cd96d3 |
+| m10 | `lvt_seq.sv` | data | lor_to_land | line gone | 9cd96d3 |
+| m11 | `lvt_regs_check.sv` | data | zero_to_one | killed | 399d124 |
+| m12 | `lvt_regs_check.sv` | control | invert_condition | killed | 399d124 |
+| m13 | `lvt_dec_lin.sv` | control | eq_to_ne | killed | 399d124 |
+| m14 | `lvt_dec_i2c.sv` | data | eq_to_ne | killed | 399d124 |
+| m15 | `lvt_dec_lin.sv` | control | one_to_zero | killed | 399d124 |
+| m16 | `lvt_dec_lin.sv` | control | invert_condition | killed | 399d124 |
+| m17 | `lvt_dec_lin.sv` | control | invert_condition | killed | 399d124 |
+| m18 | `lvt_cmp.sv` | control | lor_to_land | line gone | 399d124 |
+| m19 | `lvt_bitrec_nco.sv` | data | zero_to_one | line gone | 9cd96d3 |
+| m20 | `lvt_cmp.sv` | control | land_to_lor | killed | 399d124 |
+| m21 | `lvt_bitrec_nco.sv` | data | and_to_or | line gone | 9cd96d3 |
+| m22 | `lvt_bitrec_nco.sv` | data | and_to_or | line gone | 9cd96d3 |
+| m23 | `lvt_bitrec.sv` | control | invert_condition | killed | 9cd96d3 |
+| m24 | `lvt_seq.sv` | data | zero_to_one | killed | 9cd96d3 |
+| m25 | `lvt_bitrec.sv` | control | land_to_lor | line gone | 9cd96d3 |
+| m26 | `lvt_regs.sv` | data | one_to_zero | killed | 399d124 |
+| m27 | `lvt_cmp.sv` | data | lor_to_land | killed | 399d124 |
+| m28 | `lvt_cond.sv` | data | land_to_lor | line gone | 399d124 |
+| m29 | `lvt_regs.sv` | data | zero_to_one | line gone (replaced by m54) | 399d124 |
+| m30 | `lvt_regs_cfg.sv` | data | zero_to_one | killed | 399d124 |
+| m31 | `lvt_cmp.sv` | control | one_to_zero | killed | 399d124 |
+| m32 | `lvt_cmp.sv` | data | eq_to_ne | killed | 399d124 |
+| m33 | `lvt_cond.sv` | data | zero_to_one | killed | 399d124 |
+| m34 | `lvt_seq.sv` | control | eq_to_ne | line gone | 9cd96d3 |
+| m35 | `lvt_seq.sv` | data | zero_to_one | line gone | 9cd96d3 |
+| m36 | `lvt_bitrec_nco.sv` | data | zero_to_one | line gone | 9cd96d3 |
+| m37 | `lvt_bitrec.sv` | control | invert_condition | survived (proved equivalent) | 9cd96d3 |
+| m38 | `lvt_bitrec_i2c.sv` | control | or_to_and | not run (decoder baseline fails) | 9cd96d3 |
+| m39 | `lvt_bitrec_i2c.sv` | data | and_to_or | not run (decoder baseline fails) | 9cd96d3 |
+| m40 | `lvt_bitrec_line.sv` | control | invert_condition | killed | 9cd96d3 |
+| m41 | `lvt_bitrec_line.sv` | data | or_to_and | killed | 9cd96d3 |
+| m42 | `lvt_dec_can.sv` | control | one_to_zero | killed | 399d124 |
+| m43 | `lvt_dec_can.sv` | data | one_to_zero | killed | 399d124 |
+| m44 | `lvt_dec_lin.sv` | control | eq_to_ne | killed | 399d124 |
+| m45 | `lvt_dec_lin.sv` | data | index_down | killed | 399d124 |
+| m46 | `lvt_dec_i2c.sv` | data | zero_to_one | killed | 399d124 |
+| m47 | `lvt_dec_i2c.sv` | control | land_to_lor | killed | 399d124 |
+| m48 | `lvt_seq_slot_ctrl.sv` | control | eq_to_ne | killed | 9cd96d3 |
+| m49 | `lvt_seq_slot_ctrl.sv` | data | one_to_zero | killed | 9cd96d3 |
+| m50 | `lvt_seq_first.sv` | control | and_to_or | killed | 9cd96d3 |
+| m51 | `lvt_seq_first.sv` | data | eq_to_ne | killed | 9cd96d3 |
+| m52 | `lvt_seq_table.sv` | control | and_to_or | killed | 9cd96d3 |
+| m53 | `lvt_seq_table.sv` | data | eq_to_ne | killed | 9cd96d3 |
+| m54 | `lvt_regs.sv` | data | eq_to_ne | killed | 399d124 |
+| m55 | `lvt_bitrec_nco.sv` | data | zero_to_one | killed | 9cd96d3 |
+| m56 | `lvt_bitrec_time.sv` | data | minus1_to_minus0 | killed | 9cd96d3 |
+| m57 | `lvt_bitrec_nco.sv` | data | zero_to_one | survived (waived) | 9cd96d3 |
+| m58 | `lvt_bitrec_cand.sv` | data | and_to_or | survived | 9cd96d3 |
+| m59 | `lvt_bitrec_nco.sv` | data | zero_to_one | survived | 9cd96d3 |
+| m60 | `lvt_seq_count.sv` | data | lor_to_land | killed | 9cd96d3 |
+| m61 | `lvt_seq_count.sv` | control | invert_condition | killed | 9cd96d3 |
 
-43 killed, 1 proved equivalent (m37), 2 waived (m36, m39), 8 line gone
-(m08, m09, m10, m18, m19, m25, m28, m29), 0 not judged.
+Over the 61 rows: 40 killed, 1 proved equivalent (m37), 1 waived (m57), 15
+line gone (m03, m04, m08, m09, m10, m18, m19, m21, m22, m25, m28, m29, m34,
+m35, m36), 2 survived (m58, m59) and 2 not judged (m38, m39). With the rows of
+other units taken from the fourth pass, that is the state of the table, not
+of one run. The fifth pass took 1,707 s of wall time, and its report gave
+2,506 CPU seconds for 34 jobs (31 rows and three baselines), at a load
+average of 11 to 21 on 8 cores.
+
+The decoder baseline (`unit.sh dec large +phases=40 +transfers=300
++i2c_address_stops +lin_idle_markers`, seed 1) fails on the unmutated copy
+with 20 mismatches. The first is a `CAN_SOF` lane and its frame start marker
+expected at position 11 of the word at 24,050, where the decoder gives
+nothing. The CAN decoder now takes a start of frame only from a dominant
+decision that carries the frame-start flag of bit recovery, as the
+specification's CAN fields section asks, but the CAN generator of the decoder
+testbench still drives every CAN decision with that flag clear. The
+testbench has to set it on the SOF decision before m38 and m39 can be judged
+again.
 
 m54 inverts the address decode of `LAST_INFO`, so every other address also
 selects it. The register test stops at time 0 on the `unique case`
@@ -151,12 +201,14 @@ check of the read multiplexer. In a scratch copy of the mutant with that
 `LAST_INFO` answered PSLVERR, and registers that come after it in the read
 multiplexer, the self-test registers among them, read its value.
 
-The second pass (commit 644b82b) and the third (commit 9f9231b, with
-`proved.tsv` in place and an empty ccache) gave the same result for rows m01
-to m53, except that they killed m29 while its line was there. The mutant
-share of a clean-clone `make ci` on the commit that added the self-test gave
-42 killed, 1 proved equivalent, 2 waived and 8 line gone, in 1,921 CPU
-seconds, before m54 was drawn.
+The fourth pass (commit 399d124) gave 43 killed, 1 proved equivalent (m37),
+2 waived (m36, m39) and 8 line gone over the 54 rows then in the table. The
+second pass (commit 644b82b) and the third (commit 9f9231b, with `proved.tsv`
+in place and an empty ccache) gave the same result for rows m01 to m53,
+except that they killed m29 while its line was there. The mutant share of a
+clean-clone `make ci` on the commit that added the self-test gave 42 killed,
+1 proved equivalent, 2 waived and 8 line gone, in 1,921 CPU seconds, before
+m54 was drawn.
 
 ## Survivors and new tests
 
@@ -202,6 +254,36 @@ Rows m24, m10 and m19 were the survivors of the first draw. m24 is now killed
 by the sequencer test (the waiver and its eqy file were removed), and the
 lines of m10 and m19 are gone.
 
+The fifth pass left four rows alive:
+
+- m37 was proved again. `m37.eqy` now reads the split bit recovery sources
+  and boxes all seven sub-units (`line`, `time`, `cand`, `nco`, `wide`,
+  `spi`, `i2c`), and `bash dv/mutants/prove.sh m37` passed in 14 s.
+- m57 (`lvt_bitrec_nco.sv`, `far_d` defaulting to 1) is waived, in place of
+  m36 whose line is gone. The default only survives in words that end in
+  `MODE_HUNT` or `MODE_HUNT_WORD`, and the next word clears or replaces
+  `far_now` before anything reads it (reason in `waived.tsv`). This was
+  argued from the RTL and not proved.
+- m58 (`lvt_bitrec_cand.sv`, `fall` taken at every low sample) survives and
+  fails the report. We read it as equivalent inside `lvt_bitrec`: the hard
+  sync bits are read only through `first_hits` at sync edges, and in CAN mode
+  `lvt_bitrec` drives the sync edges with `edge & ~level`, which is the
+  unmutated `fall`, so the two designs agree at every position that is read.
+  `hard_q` holds the same difference for one word and is read the same way.
+  A scratch bit recovery test with a CAN fall one to four samples short of
+  the idle threshold, the line still dominant where the threshold would have
+  been met, passed on the unmutated RTL and on the mutant, and was not kept.
+  A plain eqy run cannot show this, because `hard_q` differs between the two
+  designs. It needs an induction over `sync_q` and `hard_q` together. No
+  waiver is left for it while m39 and m57 hold both.
+- m59 (`lvt_bitrec_nco.sv`, `in_window` defaulting to 1) is assigned again
+  before every read, in the search step. `m59.eqy` matches every net of
+  `lvt_bitrec_nco` by name at the small build's parameters. `bash dv/mutants/prove.sh m59` split the module into 4,336 partitions,
+  proved 3 of them and spent more than 9 minutes on the fourth (`clamps`)
+  before we stopped it, so the row is not in `proved.tsv` and still fails
+  the report. A proof that matches only registers and ports, or a longer
+  run, is still to be tried.
+
 ## Run in CI
 
 `make ci` now lists the mutant rows after the suites. With `MUTANT_GATE=1`,
@@ -218,6 +300,7 @@ with 171 CPU seconds in the baseline and rows.
 
 | run | jobs | wall | CPU (user + system) |
 | --- | --- | --- | --- |
+| `make mutants`, bit recovery and sequencer rows, commit 9cd96d3 | 2 | 1,707 s | 2,506 s |
 | `make mutants`, whole table, commit 399d124 | 2 | 1,032 s | 2,020 s |
 | `make mutants`, whole table, commit 9f9231b, empty ccache | 2 | 1,172 s | 1,957 s |
 | `make mutants`, whole table, commit 644b82b | 2 | 1,201 s | 1,319 s |
