@@ -209,6 +209,10 @@ i2c_restart_address    a repeated START inside a matching 7-bit address gives no
 i2c_address_format     7-bit and 10-bit address comparators against both kinds of transfer
 can_and, lin_and,      data byte (SPI word) 0 == X AND 1 == Y on one slot
 spi_and, i2c_and
+wide_holdoff           event holdoff of 2^24 and time holdoff of 2^40-1 give one record each
+                       over 40 matching UART frames, then both qualifiers at the top of their
+                       ranges (margins of 255, pulse limit 2^32-1) as leaves with a timer of
+                       SPC samples that restarts state 0 (small build only so far)
 =====================  ========================================================================
 
 A word with a false start and three real decisions cannot occur at 8 samples
@@ -471,9 +475,13 @@ bitrec       every decision and marker to the sample against a per-sample refere
              start bit, with three (two) decisions in the stop word and the start and
              data bit 0 samples worked out by hand
 dec          field-event words of UART, SPI, CAN, LIN and I2C frames with errors,
-             commits mid-frame, resets; I2C bit recovery against a per-sample
-             reference (START and repeated START in one word, STOP after an
-             acknowledged byte, repeated START after an SCL rise, SCL at the floor)
+             commits mid-frame, resets; the CAN frame-start flag on every start
+             of frame, at random on decisions inside frames and on recessive
+             decisions while idle, unflagged dominant decisions after the idle,
+             and flagged starts after less than ten recessive decisions; I2C bit
+             recovery against a per-sample reference (START and repeated START in
+             one word, STOP after an acknowledged byte, repeated START after an
+             SCL rise, SCL at the floor)
 can          the CAN decoder against an independent frame builder and destuffing
              receiver: standard and extended, data and remote frames, DLC 0 to 15,
              stuff bit after the last identifier bit, stuff, CRC, form and ACK
@@ -533,12 +541,12 @@ No.  Unit       Param.  Engine           Depth               Result  Property
                                                                      clocks after its fire maps (cycles 9 and 11 of the
                                                                      pipeline table)
 5    lvt_regs   D       smtbmc bitwuzla  k-induction, k = 3  pass    the active set changes only in the clock after a
-                                                                     software commit, and every commit steps the epoch
+                                                                     software commit (MODE included, so a self-test
+                                                                     session's commit keeps it), and every commit
+                                                                     steps the epoch
 5    lvt_regs   D       smtbmc bitwuzla  depth 7             pass    the commit copies the shadows (MODE, HOLDOFF_CTRL
                                                                      to HOLDOFF_EVENTS, BRANCH of state 0 branch 0,
                                                                      COUNTER_CTRL and COUNTER_LIMIT 0)
-5    lvt_regs   D       smtbmc bitwuzla  depth 6             fail    MODE keeps its active value at a self-test
-                                                                     session's commit
 6    lvt_regs   D       smtbmc bitwuzla  k-induction, k = 3  pass    PREADY low in reset and high after it, no commit,
                                                                      DISARM or session start in reset, PRDATA 0 outside
                                                                      a read, PSLVERR only in an access, on every
@@ -555,9 +563,7 @@ No.  Unit       Param.  Engine           Depth               Result  Property
 Parameters: A is SPC 4, one slot, 2 states, 1 counter, 1 timer and 2
 conditions. B is SPC 4 and 2 lanes. C is SPC 8. D is 4 channels, SPC 8, one
 slot, 2 states, 1 counter, 1 timer and 2 conditions. A depth marks a bounded
-proof and counts clocks from reset. k-induction and abc pdr are unbounded. The
-MODE row fails on the current RTL and runs in ``make formal-known`` (see the
-README's known issues).
+proof and counts clocks from reset. k-induction and abc pdr are unbounded.
 
 The harnesses assume the following, and nothing beyond it is proven:
 
@@ -603,7 +609,8 @@ instrumented (``dv/coverage/coverage.vlt``).
 
 The counts of a point are summed over instances, builds and runs, per file,
 line, column and kind, so a parameter branch that only one build takes is
-covered by that build.
+covered by that build. Code that no build elaborates has no point and is not
+counted.
 
 - A line is a source line of a statement block that Verilator counts. It is
   covered when one of the blocks that hold it ran.
