@@ -169,15 +169,17 @@ decoder baseline failed (see below), so m38 and m39 were not judged.
 | m54 | `lvt_regs.sv` | data | eq_to_ne | killed | 399d124 |
 | m55 | `lvt_bitrec_nco.sv` | data | zero_to_one | killed | 9cd96d3 |
 | m56 | `lvt_bitrec_time.sv` | data | minus1_to_minus0 | killed | 9cd96d3 |
-| m57 | `lvt_bitrec_nco.sv` | data | zero_to_one | survived (waived) | 9cd96d3 |
-| m58 | `lvt_bitrec_cand.sv` | data | and_to_or | survived | 9cd96d3 |
-| m59 | `lvt_bitrec_nco.sv` | data | zero_to_one | survived | 9cd96d3 |
+| m57 | `lvt_bitrec_nco.sv` | data | zero_to_one | survived (proved equivalent) | 9cd96d3 |
+| m58 | `lvt_bitrec_cand.sv` | data | and_to_or | survived (waived) | 9cd96d3 |
+| m59 | `lvt_bitrec_nco.sv` | data | zero_to_one | survived (proved equivalent) | 9cd96d3 |
 | m60 | `lvt_seq_count.sv` | data | lor_to_land | killed | 9cd96d3 |
 | m61 | `lvt_seq_count.sv` | control | invert_condition | killed | 9cd96d3 |
 
-Over the 61 rows: 40 killed, 1 proved equivalent (m37), 1 waived (m57), 15
-line gone (m03, m04, m08, m09, m10, m18, m19, m21, m22, m25, m28, m29, m34,
-m35, m36), 2 survived (m58, m59) and 2 not judged (m38, m39). With the rows of
+Over the 61 rows: 40 killed, 3 proved equivalent (m37, m57, m59), 1 waived
+(m58, besides m39 below), 15 line gone (m03, m04, m08, m09, m10, m18, m19,
+m21, m22, m25, m28, m29, m34, m35, m36), and 2 not judged in this pass (m38,
+m39), whose decoder baseline failed until the decoder testbench followed the
+CAN frame-start rule. With the rows of
 other units taken from the fourth pass, that is the state of the table, not
 of one run. The fifth pass took 1,707 s of wall time, and its report gave
 2,506 CPU seconds for 34 jobs (31 rows and three baselines), at a load
@@ -259,30 +261,24 @@ The fifth pass left four rows alive:
 - m37 was proved again. `m37.eqy` now reads the split bit recovery sources
   and boxes all seven sub-units (`line`, `time`, `cand`, `nco`, `wide`,
   `spi`, `i2c`), and `bash dv/mutants/prove.sh m37` passed in 14 s.
-- m57 (`lvt_bitrec_nco.sv`, `far_d` defaulting to 1) is waived, in place of
-  m36 whose line is gone. The default only survives in words that end in
-  `MODE_HUNT` or `MODE_HUNT_WORD`, and the next word clears or replaces
-  `far_now` before anything reads it (reason in `waived.tsv`). This was
-  argued from the RTL and not proved.
-- m58 (`lvt_bitrec_cand.sv`, `fall` taken at every low sample) survives and
-  fails the report. We read it as equivalent inside `lvt_bitrec`: the hard
-  sync bits are read only through `first_hits` at sync edges, and in CAN mode
-  `lvt_bitrec` drives the sync edges with `edge & ~level`, which is the
-  unmutated `fall`, so the two designs agree at every position that is read.
-  `hard_q` holds the same difference for one word and is read the same way.
-  A scratch bit recovery test with a CAN fall one to four samples short of
-  the idle threshold, the line still dominant where the threshold would have
-  been met, passed on the unmutated RTL and on the mutant, and was not kept.
-  A plain eqy run cannot show this, because `hard_q` differs between the two
-  designs. It needs an induction over `sync_q` and `hard_q` together. No
-  waiver is left for it while m39 and m57 hold both.
-- m59 (`lvt_bitrec_nco.sv`, `in_window` defaulting to 1) is assigned again
-  before every read, in the search step. `m59.eqy` matches every net of
-  `lvt_bitrec_nco` by name at the small build's parameters. `bash dv/mutants/prove.sh m59` split the module into 4,336 partitions,
-  proved 3 of them and spent more than 9 minutes on the fourth (`clamps`)
-  before we stopped it, so the row is not in `proved.tsv` and still fails
-  the report. A proof that matches only registers and ports, or a longer
-  run, is still to be tried.
+- m57 (`lvt_bitrec_nco.sv`, `far_d` defaulting to 1) and m59
+  (`lvt_bitrec_nco.sv`, `in_window` defaulting to 1) are proved equivalent.
+  A first eqy run that matched every named net split the module into 4,336
+  partitions and stalled on one of them. `m57.eqy` and `m59.eqy` now run
+  `opt -full` on both designs and give every net an enumerated name
+  (`rename -enumerate`), so that the partitions stay small, and
+  `bash dv/mutants/prove.sh m57` and `m59` each passed in under a minute
+  (101 partitions). A wrong match can only make such a proof fail.
+- m58 (`lvt_bitrec_cand.sv`, `fall` taken at every low sample) is waived,
+  in place of m36 whose line is gone. We read it as equivalent inside
+  `lvt_bitrec`: the hard sync bits are read only through `first_hits` at
+  sync edges, and in CAN mode `lvt_bitrec` drives the sync edges with
+  `edge & ~level`, which is the unmutated `fall`, so the two designs agree
+  at every position that is read. `hard_q` holds the same difference for
+  one word and is read the same way. A scratch bit recovery test with a CAN
+  fall one to four samples short of the idle threshold passed on the
+  unmutated RTL and on the mutant, and was not kept. eqy cannot show this on
+  the candidate stage, where `hard_q` differs, and it was not proved.
 
 ## Run in CI
 
