@@ -159,7 +159,7 @@ decoder baseline failed (see below), so m38 and m39 were not judged.
 | m44 | `lvt_dec_lin.sv` | control | eq_to_ne | killed | 399d124 |
 | m45 | `lvt_dec_lin.sv` | data | index_down | killed | 399d124 |
 | m46 | `lvt_dec_i2c.sv` | data | zero_to_one | killed | 399d124 |
-| m47 | `lvt_dec_i2c.sv` | control | land_to_lor | killed | 399d124 |
+| m47 | `lvt_dec_i2c.sv` | control | land_to_lor | killed (100 phases) | f6ee1f9 |
 | m48 | `lvt_seq_slot_ctrl.sv` | control | eq_to_ne | killed | 9cd96d3 |
 | m49 | `lvt_seq_slot_ctrl.sv` | data | one_to_zero | killed | 9cd96d3 |
 | m50 | `lvt_seq_first.sv` | control | and_to_or | killed | 9cd96d3 |
@@ -317,3 +317,17 @@ with 171 CPU seconds in the baseline and rows.
 - A whole `make ci` with two jobs was not run. From an empty ccache the
   mutant share adds about 1,960 s of CPU to it, which is about 16 minutes of
   wall time on two free cores.
+
+## Decoder and register rows after the CAN frame-start and SJW changes
+
+The decoder unit testbench now sets the frame-start flag of bit recovery on
+every CAN start of frame, and the register testbench refuses ``T - SJW`` only
+below 5. Both changed the stimulus that the decoder and register rows see, so
+those rows were run again (`make mutants JOBS=5 MUTANT="m05 m06 m13 m14 m15
+m16 m17 m44 m45 m46 m47 m11 m12 m26 m29 m30 m54"`, and m38 and m39 apart).
+Every row was killed again, m29 stays gone, and m39 stays waived, except m47
+(`lvt_dec_i2c.sv`, the abort flag of a STOP after the R/W bit of a 7-bit
+write address). With the new CAN flag draws the 40 phases of its test no
+longer hold that STOP, so the row now runs the testbench's own 100 phases,
+which kill it.
+
