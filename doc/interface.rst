@@ -1253,10 +1253,22 @@ Observation points (TREE session)
   ``k`` 0 to NC-1,                         ``SOURCE`` (3 bits), then ``FIELD`` (6 bits)
   ``p`` 0 to SPC-1,
   ``p`` fastest
+  ``CMP[s][c]``,      8                    comparator ``c`` of slot ``s`` after the word:
+  ``s`` 0 to                               ``LIVE``, ``DECIDED``, ``RESULT``,
+  NUM_SLOTS-1,                             ``MISMATCH``, then ``ORD_LOW`` (2 bits), then
+  ``c`` 0 to 3,                            ``ORD_HIGH`` (2 bits)
+  ``c`` fastest
+  ``LEFT[k][e]``,     ``CW``               count that counter ``k`` would have left at the
+  ``k`` 0 to NK-1,                         end of the word if entered at position ``e``
+  ``e`` 0 to SPC,
+  ``e`` fastest
+  ``HLEFT[p]``,       ``CW``               holdoff events that would be left at the end of
+  ``p`` 0 to SPC-1                         the word after a trigger at position ``p``
   ==================  ===================  ==================================================
 
-  ``O`` has 2,777 bits in the large build and 815 in the small one, with
-  ``NC = NUM_CONDITIONS``.
+  ``O`` has 3,325 bits in the large build and 983 in the small one, with
+  ``NC = NUM_CONDITIONS`` and ``CW = ceil(log2(SPC + 2))`` (5 in the large
+  build, 4 in the small one).
   ``STEP[0]`` starts at bit 0 and ``TAB[0][0]`` at bit ``4 * (SPC + NS + 1)``.
   Inside each part the fields are listed from bit 0 upwards as well: in a
   step ``AT[p]`` is bit ``p``, ``NEXT[n]`` is bit ``SPC + n`` and ``TRIG``
@@ -1304,6 +1316,45 @@ Observation points (TREE session)
   - Conditions. ``FIRE`` is the condition's fire bit at the position, and
     ``SOURCE`` and ``FIELD`` are its source and field id there, as the
     condition outputs give them (all 0 where it does not fire).
+  - Comparators. ``CMP[s][c]`` is the state of the comparator after the
+    lanes and markers of the word, taken in the order of the Comparators
+    section. Every bit is 0 at the first word of a period, before its lanes.
+    A lane is selected when the comparator is enabled, its field is not
+    ``FIELD_NONE``, and the lane is valid with the comparator's field and
+    occurrence (or any occurrence). ``A`` and ``B`` are the comparator's
+    bounds, and ``w`` is the lane's weight.
+
+    - ``MISMATCH`` and the orders describe the value bits of the selected
+      instance. At a selected lane with ``first``, ``MISMATCH`` becomes 1
+      when ``A & B`` has a bit at or above the lane's width, and for an MSB
+      first field ``ORD_LOW`` becomes LT when ``A`` has a bit at or above
+      the width (``ORD_HIGH`` likewise with ``B``), else both become EQ.
+      Then, at every selected lane (the first included, decided or not),
+      ``MISMATCH`` becomes 1 when the bit differs from ``A[w]`` and ``B[w]``
+      is 1. For ``ORD_LOW``, when the bit differs from ``A[w]``, it becomes
+      GT for a 1 and LT for a 0, in an MSB first field only while it is EQ
+      and in an LSB first field always. ``ORD_HIGH`` follows the same rule
+      with ``B[w]``. The codes are EQ 0, LT 1 and GT 2. Markers and errors
+      change neither.
+    - ``LIVE`` is 1 when a selected instance has started (its ``first``
+      lane) and has not been decided, or ended by a frame start or abort
+      marker of its slot or by a marker that the comparator selects.
+    - ``DECIDED`` is 1 when the latest selected instance has reached its
+      deciding bit while ``LIVE``. It clears at the next selected ``first``
+      lane, before that lane's own decision.
+    - ``RESULT`` is the outcome of the latest such decision (1 a match, 0
+      none), and it keeps its value until the next decision.
+
+    In a TREE session no lane carries ``CAN_ID``, ``CAN_IDE`` or
+    ``I2C_ADDR``, so the format rules of those fields play no part.
+  - Entry counts. ``LEFT[k][e]`` is ``max(limit - n, 0)`` for counter ``k``,
+    where ``n`` counts the positions ``e`` to ``SPC - 1`` of the word at
+    which the counter's condition fires (0 for ``e = SPC``), or ``SPC + 1``
+    when that value is above ``SPC``. ``HLEFT[p]`` is ``max(events - n,
+    0)`` with the holdoff events and ``n`` the firings of the holdoff
+    condition at positions ``p + 1`` to ``SPC - 1``, also ``SPC + 1`` when
+    above ``SPC``. Both hold in every word of a period, whatever the state
+    and the holdoff kind.
 
   The observation points only load during a session, and in normal operation
   they change nothing that is visible.
