@@ -1326,7 +1326,8 @@ Observation points (TREE session)
 
     - ``MISMATCH`` and the orders describe the value bits of the selected
       instance. At a selected lane with ``first``, ``MISMATCH`` becomes 1
-      when ``A & B`` has a bit at or above the lane's width, and for an MSB
+      when ``A & B`` has a bit at or above the lane's width and 0 otherwise,
+      and for an MSB
       first field ``ORD_LOW`` becomes LT when ``A`` has a bit at or above
       the width (``ORD_HIGH`` likewise with ``B``), else both become EQ.
       Then, at every selected lane (the first included, decided or not),
@@ -1338,7 +1339,8 @@ Observation points (TREE session)
       change neither.
     - ``LIVE`` is 1 when a selected instance has started (its ``first``
       lane) and has not been decided, or ended by a frame start or abort
-      marker of its slot or by a marker that the comparator selects.
+      marker of its slot, by a marker that the comparator selects or by an
+      error lane that it selects.
     - ``DECIDED`` is 1 when the latest selected instance has reached its
       deciding bit while ``LIVE``. It clears at the next selected ``first``
       lane, before that lane's own decision.
