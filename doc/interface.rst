@@ -790,8 +790,11 @@ sequencer output stage, so they lag the sample port by the pipeline. A
 ``STATUS`` read in clock ``r`` returns the arm state and sequencer state after
 the last word ``W`` whose sequencer result is held in clock ``r``, which is
 from clock ``u + 10`` on, where ``u`` is the clock in which the word after
-``W`` is accepted. A successful commit or a DISARM written in clock ``w``
-shows in ``STATUS`` from clock ``w + 1``.
+``W`` is accepted. The live words of a record or a re-arm of word ``W``
+change one clock later, from clock ``u + 11``, which is the clock in which a
+record leaves on ``record_o``, so software never reads a record before the
+trigger output shows it. A successful commit or a DISARM written in clock
+``w`` shows in ``STATUS`` from clock ``w + 1``.
 ``irq_o`` is ``IRQ_STATUS & IRQ_ENABLE`` reduced by OR, registered.
 ``IRQ_STATUS.SINGLE_TRIGGER`` is set by a trigger in single-shot mode.
 
