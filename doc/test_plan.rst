@@ -345,6 +345,10 @@ Test point                 Fault group it serves                           Unit 
                            their subtractors, floors and expiry compares
 ``HOLD_TIME``,             holdoff registers and their subtractors         top-level signatures
 ``HOLD_EVENTS``
+``CMP[s][c]``              comparator weight and width terms, the ``A``    ``lvt_tree`` unit: state after every
+                           and ``B`` configuration bits and the order      word, ``lvt_bist`` unit: place in
+                           state, which the record only saw through        the fold, top-level signatures
+                           comparator events and levels
 mask sets 0 to 3           chains of several branches and overrun,         ``lvt_bist`` unit: decoded
                            conditions firing at the same position          configuration of odd periods
 mask sets 4 to 7           range comparators at their bounds               ``lvt_bist`` unit, as above
@@ -354,8 +358,14 @@ odd mask sets              upper bits and borrows of counters, timers      ``lvt
 
 The ``lvt_bist`` unit test decodes every configuration word of odd periods
 with the mask table copied from the specification, and XORs a random
-observation fold into its reference record MISR input. Neither unit test
-computes the observation vector itself. Its values are checked only through
+observation fold into its reference record MISR input. It also drives a
+random comparator state and folds it in from bit 2,777 of the vector in the
+large build and bit 815 in the small one, which it derives from the
+specification's vector length and the LEFT and HLEFT parts that follow. The
+``lvt_tree`` unit test compares the state of every comparator after every
+word with its own reference, except for comparators on ``CAN_ID`` and
+``I2C_ADDR``, whose format rules are no part of that state. No unit test
+computes the sequencer parts of the vector. Those are checked only through
 the model's signatures at the top level.
 
 The top-level tests run in both builds. Every session is started from

@@ -59,6 +59,7 @@ module lvt_bist
     // Tree and sequencer results
     input logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_event_i,  // cycle 8
     input logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_level_i,
+    input cmp_obs_t [NUM_SLOTS-1:0][NumComparators-1:0] cmp_state_i,
     input logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,  // cycle 9
     input logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_i,
     input field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_i,
@@ -346,13 +347,18 @@ module lvt_bist
   lvt_bist_record #(
       .SPC           (SPC),
       .NUM_SLOTS     (NUM_SLOTS),
+      .NUM_STATES    (NUM_STATES),
+      .NUM_COUNTERS  (NUM_COUNTERS),
+      .NUM_TIMERS    (NUM_TIMERS),
       .NUM_CONDITIONS(NUM_CONDITIONS)
   ) u_record (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .take_i        (word_pipe_q[11] && session_q == SESSION_TREE),
+      .test_i        (test_config_q),
       .cmp_event_i   (cmp_event_i),
       .cmp_level_i   (cmp_level_i),
+      .cmp_state_i   (cmp_state_i),
       .fire_i        (fire_i),
       .source_i      (source_i),
       .field_i       (field_i),

@@ -5,6 +5,9 @@ module lvt_bist_record
 #(
     parameter int unsigned SPC            = 16,
     parameter int unsigned NUM_SLOTS      = 4,
+    parameter int unsigned NUM_STATES     = 8,
+    parameter int unsigned NUM_COUNTERS   = 4,
+    parameter int unsigned NUM_TIMERS     = 2,
     parameter int unsigned NUM_CONDITIONS = 8
 ) (
     input logic clk_i,
@@ -14,10 +17,12 @@ module lvt_bist_record
     /* verilator lint_on SYNCASYNCNET */
 
     input logic take_i,  // cycle 11: a TREE session word at the sequencer outputs
+    input logic test_i,  // TREE session running, the observation points load
 
     // Tree and sequencer results
     input logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_event_i,  // cycle 8
     input logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_level_i,
+    input cmp_obs_t [NUM_SLOTS-1:0][NumComparators-1:0] cmp_state_i,
     input logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,  // cycle 9
     input logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_i,
     input field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_i,
@@ -100,6 +105,40 @@ module lvt_bist_record
   assign cmp_fold  = cmp_fold_q[CmpFoldDelay-1];
   assign cond_fold = cond_fold_q[CondFoldDelay-1];
 
+  // COMPARATOR OBSERVATION FOLD, CYCLE 8
+  // The comparator part follows the sequencer parts of the observation vector, so its
+  // bits land in the 96-bit fold from the position of its first bit modulo 96.
+  localparam int unsigned TableEntryW = 9;
+  localparam int unsigned CondEntryW = 1 + SourceW + FieldW;
+  localparam int unsigned CmpObsW = $bits(cmp_obs_t);
+  localparam int unsigned CmpObsLsb = SeqSteps * (SPC + NUM_STATES + 1)
+      + NUM_STATES * SPC * TableEntryW + NUM_COUNTERS * LimitW + NUM_TIMERS * TimeW
+      + TimeW + LimitW + NUM_CONDITIONS * SPC * CondEntryW;
+
+  localparam int unsigned CmpPartW = NUM_SLOTS * NumComparators * CmpObsW;
+
+  logic [    CmpPartW-1:0]               cmp_part;  // slot 0 comparator 0 from bit 0
+  logic [    RecMisrW-1:0]               cmp_obs_d;
+  logic [CmpFoldDelay-1:0][RecMisrW-1:0] cmp_obs_q;
+
+  assign cmp_part = cmp_state_i;
+
+  always_comb begin
+    cmp_obs_d = '0;
+    for (int unsigned j = 0; j < CmpPartW; j++) begin
+      cmp_obs_d[(CmpObsLsb+j)%RecMisrW] = cmp_obs_d[(CmpObsLsb+j)%RecMisrW] ^ cmp_part[j];
+    end
+  end
+
+  // Outside a TREE session the delay holds, so normal traffic toggles none of it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_obs_q <= '0;
+    end else if (test_i) begin
+      cmp_obs_q <= {cmp_obs_q[CmpFoldDelay-2:0], cmp_obs_d};
+    end
+  end
+
   // RECORD WORD, CYCLE 11
   logic [RecMisrW-1:0] record_v;
 
@@ -122,7 +161,7 @@ module lvt_bist_record
     record_v[RecLevelLsb+:SPC]      = cmp_fold.cmp_level;
   end
 
-  assign term_o = record_v ^ obs_i;
+  assign term_o = record_v ^ obs_i ^ cmp_obs_q[CmpFoldDelay-1];
   assign step_o = take_i;
 
   // ASSERTIONS

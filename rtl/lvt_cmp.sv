@@ -17,7 +17,8 @@ module lvt_cmp
     input fe_lane_t [DECISION_LANES-1:0] lane_i,
     input fe_marker_t [NumMarkers-1:0] marker_i,
     output logic [SPC-1:0] event_o,
-    output logic [SPC-1:0] level_o
+    output logic [SPC-1:0] level_o,
+    output cmp_obs_t state_o  // for the self-test
 );
 
   `include "lvt_assert.svh"
@@ -418,6 +419,15 @@ module lvt_cmp
 
   assign event_o = event_q;
   assign level_o = level_q;
+
+  // SELF-TEST VIEW
+  // Taken straight from the state flops, so the comparator path gains only their fan-out.
+  assign state_o.live = inst_q.live;
+  assign state_o.decided = inst_q.held;
+  assign state_o.result = inst_q.result;
+  assign state_o.mismatch = inst_q.mismatch;
+  assign state_o.ord_low = inst_q.ord_low;
+  assign state_o.ord_high = inst_q.ord_high;
 
   // ASSERTIONS
   // Every field instance is decided once, so a word holds at most one lane

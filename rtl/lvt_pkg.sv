@@ -273,6 +273,16 @@ package lvt_pkg;
     logic [31:0]     b;           // mask or high bound
   } cmp_cfg_t;
 
+  // Comparator instance state as the self-test observes it
+  typedef struct packed {
+    logic [1:0] ord_high;  // EQ 0, LT 1, GT 2
+    logic [1:0] ord_low;
+    logic       mismatch;
+    logic       result;
+    logic       decided;
+    logic       live;
+  } cmp_obs_t;
+
   typedef struct packed {
     logic                                     enable;
     logic [MaxSlots-1:0][NumComparators-1:0]  cmp_mask;

@@ -302,6 +302,7 @@ module lvt_top
   field_id_e [NUM_CONDITIONS-1:0][SPC-1:0]              field;
   logic      [     NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_event;
   logic      [     NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_level;
+  cmp_obs_t  [     NUM_SLOTS-1:0][NumComparators-1:0]          cmp_state;
 
   lvt_tree #(
       .NUM_SLOTS     (NUM_SLOTS),
@@ -325,7 +326,8 @@ module lvt_top
       .source_o     (source),
       .field_o      (field),
       .cmp_event_o  (cmp_event),
-      .cmp_level_o  (cmp_level)
+      .cmp_level_o  (cmp_level),
+      .cmp_state_o  (cmp_state)
   );
 
   // SEQUENCER
@@ -456,6 +458,7 @@ module lvt_top
       .holdoff_cfg_o  (test_holdoff_cfg),
       .cmp_event_i    (cmp_event),
       .cmp_level_i    (cmp_level),
+      .cmp_state_i    (cmp_state),
       .fire_i         (fire),
       .source_i       (source),
       .field_i        (field),

@@ -26,7 +26,8 @@ module lvt_tree
     output logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_o,
     output field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_o,
     output logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_event_o,  // for the self-test
-    output logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_level_o
+    output logic [NUM_SLOTS-1:0][NumComparators-1:0][SPC-1:0] cmp_level_o,
+    output cmp_obs_t [NUM_SLOTS-1:0][NumComparators-1:0] cmp_state_o
 );
 
   `include "lvt_assert.svh"
@@ -51,7 +52,8 @@ module lvt_tree
           .lane_i(fe_lane_i[s]),
           .marker_i(fe_marker_i[s]),
           .event_o(cmp_event[s][c]),
-          .level_o(cmp_level[s][c])
+          .level_o(cmp_level[s][c]),
+          .state_o(cmp_state_o[s][c])
       );
 
       assign cmp_field[s][c] = cmp_cfg_i[s][c].field;

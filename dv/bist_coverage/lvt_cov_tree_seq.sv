@@ -65,6 +65,7 @@ module lvt_cov_tree_seq
 
   word_tag_t tree_tag;
   logic [RecMisrW-1:0] test_obs;
+  cmp_obs_t [NUM_SLOTS-1:0][NumComparators-1:0] cmp_state;
   logic [NUM_CONDITIONS-1:0][SPC-1:0] fire;
   logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source;
   field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field;
@@ -106,7 +107,8 @@ module lvt_cov_tree_seq
       .source_o(source),
       .field_o(field),
       .cmp_event_o(cmp_event_o),
-      .cmp_level_o(cmp_level_o)
+      .cmp_level_o(cmp_level_o),
+      .cmp_state_o(cmp_state)
   );
 
   lvt_seq #(
@@ -171,13 +173,18 @@ module lvt_cov_tree_seq
   lvt_bist_record #(
       .SPC(SPC),
       .NUM_SLOTS(NUM_SLOTS),
+      .NUM_STATES(NUM_STATES),
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .NUM_TIMERS(NUM_TIMERS),
       .NUM_CONDITIONS(NUM_CONDITIONS)
   ) u_record (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .take_i(record_word_q[RecordDelay-1]),
+      .test_i(test_i),
       .cmp_event_i(cmp_event_o),
       .cmp_level_i(cmp_level_o),
+      .cmp_state_i(cmp_state),
       .fire_i(fire),
       .source_i(source),
       .field_i(field),

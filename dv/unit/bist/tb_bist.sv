@@ -24,6 +24,14 @@ module tb_bist
   localparam int unsigned PeriodWords = 512;
   localparam int unsigned RecW = 96;
 
+  // The comparator part of the observation vector ends where LEFT and HLEFT begin, and
+  // those two close the vector, whose length the specification gives per build.
+  localparam int unsigned ObsBits = (SPC == 16) ? 3325 : 983;
+  localparam int unsigned CountBits = $clog2(SPC + 2);
+  localparam int unsigned CmpObsBits = NS * NumComparators * 8;
+  localparam int unsigned CmpObsStart = ObsBits - (NUM_COUNTERS * (SPC + 1) + SPC) * CountBits
+                                        - CmpObsBits;
+
   // DUT
   logic clk;
   logic rst_n;
@@ -60,6 +68,7 @@ module tb_bist
   holdoff_cfg_t holdoff_cfg;
   logic [NS-1:0][NumComparators-1:0][SPC-1:0] cmp_event;
   logic [NS-1:0][NumComparators-1:0][SPC-1:0] cmp_level;
+  cmp_obs_t [NS-1:0][NumComparators-1:0] cmp_state;
   logic [NC-1:0][SPC-1:0] fire;
   logic [NC-1:0][SPC-1:0][SourceW-1:0] source;
   field_id_e [NC-1:0][SPC-1:0] field;
@@ -128,6 +137,7 @@ module tb_bist
       .holdoff_cfg_o(holdoff_cfg),
       .cmp_event_i(cmp_event),
       .cmp_level_i(cmp_level),
+      .cmp_state_i(cmp_state),
       .fire_i(fire),
       .source_i(source),
       .field_i(field),
@@ -187,6 +197,7 @@ module tb_bist
   field_id_e [NC-1:0][SPC-1:0] field_hist[3];
   bit [NS-1:0][NumComparators-1:0][SPC-1:0] event_hist[4];
   bit [NS-1:0][NumComparators-1:0][SPC-1:0] level_hist[4];
+  bit [CmpObsBits-1:0] state_hist[4];
   ref_cmp_t ref_cmp[NS][NumComparators];
   fe_lane_t [NS-1:0][NL-1:0] expect_lane;
   fe_marker_t [NS-1:0][NumMarkers-1:0] expect_marker;
@@ -639,6 +650,7 @@ module tb_bist
       for (int k = 3; k > 0; k--) begin
         event_hist[k] = event_hist[k-1];
         level_hist[k] = level_hist[k-1];
+        state_hist[k] = state_hist[k-1];
       end
 
       if (test_word) begin
@@ -763,6 +775,7 @@ module tb_bist
         for (int unsigned c = 0; c < NumComparators; c++) begin
           cmp_event[s][c] = SPC'($urandom);
           cmp_level[s][c] = SPC'($urandom);
+          cmp_state[s][c] = cmp_obs_t'($urandom);
         end
       end
       fire_hist[0] = fire;
@@ -770,6 +783,7 @@ module tb_bist
       field_hist[0] = field;
       event_hist[0] = cmp_event;
       level_hist[0] = cmp_level;
+      state_hist[0] = cmp_state;
 
       // cycle 6, MISR input of the SLOT session
       if (word_hist[6] && !session_kind) begin
@@ -829,6 +843,9 @@ module tb_bist
           end
         end
         v ^= wide_t'(test_obs);
+        for (int unsigned j = 0; j < CmpObsBits; j++) begin
+          v[(CmpObsStart+j)%RecW] ^= state_hist[3][j];
+        end
         ref_rec_misr = misr_step(ref_rec_misr, v, RecW);
       end
     end
@@ -855,6 +872,7 @@ module tb_bist
     field = '{default: FIELD_NONE};
     cmp_event = '0;
     cmp_level = '0;
+    cmp_state = '0;
     seq_valid = 1'b0;
     arm_state = ARM_DISARMED;
     seq_state = '0;
@@ -881,6 +899,7 @@ module tb_bist
     foreach (event_hist[k]) begin
       event_hist[k] = '0;
       level_hist[k] = '0;
+      state_hist[k] = '0;
     end
     foreach (ref_cmp[s, c]) ref_cmp[s][c] = '{default: 0};
     repeat (3) @(negedge clk);

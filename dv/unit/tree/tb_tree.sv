@@ -36,6 +36,7 @@ module tb_tree
   logic [NC-1:0][SPC-1:0] fire;
   logic [NC-1:0][SPC-1:0][SourceW-1:0] source;
   field_id_e [NC-1:0][SPC-1:0] field;
+  cmp_obs_t [NS-1:0][NumComparators-1:0] cmp_state;
 
   // The slot controllers restart every slot at the first word of a new epoch,
   // so the testbench restarts the comparators at every epoch change.
@@ -69,7 +70,8 @@ module tb_tree
       .tag_o(tag_out),
       .fire_o(fire),
       .source_o(source),
-      .field_o(field)
+      .field_o(field),
+      .cmp_state_o(cmp_state)
   );
 
   initial clk = 1'b0;
@@ -80,6 +82,7 @@ module tb_tree
   result_t pipe[Latency];
   int unsigned errors;
   int unsigned checked_words;
+  int unsigned state_checks;
   int unsigned fires_seen;
   int unsigned word_index;
 
@@ -226,11 +229,36 @@ module tb_tree
     checked_words++;
   endfunction
 
+  // The comparator state leaves one clock after its word, so it is compared with the
+  // model before the model takes the next word. The format rules of CAN_ID and I2C_ADDR
+  // are no part of the observed state, so a comparator that has selected either field
+  // since its last restart is skipped.
+  function automatic void check_state(config_t cfg);
+    for (int unsigned s = 0; s < NS; s++) begin
+      for (int unsigned c = 0; c < NumComparators; c++) begin
+        bit [7:0] want;
+        if (model.format_seen[s][c]) continue;
+        want = model.observed(s, c);
+        state_checks++;
+        if (cmp_state[s][c] !== want) begin
+          if (!dumped) dump(cfg, 0);
+          dumped = 1'b1;
+          errors++;
+          if (errors < 20) begin
+            $display("MISMATCH word %0d cmp %0d.%0d: state %b, expected %b", word_index, s, c,
+                     cmp_state[s][c], want);
+          end
+        end
+      end
+    end
+  endfunction
+
   // One clock: check the word that entered two clocks ago, then drive the next.
   task automatic cycle(word_t w, config_t cfg, bit in_reset);
     result_t res = new();
     @(negedge clk);
     check(pipe[Latency-1]);
+    check_state(current_cfg);
     if (in_reset) begin
       model.reset();
       for (int unsigned i = 0; i < Latency; i++) pipe[i] = new();
@@ -250,6 +278,7 @@ module tb_tree
     word_t idle = new();
     idle.valid = 1'b0;
     model = new();
+    current_cfg = cfg;
     for (int unsigned i = 0; i < Latency; i++) pipe[i] = new();
     drive(idle, cfg, 1'b1);
     repeat (3) @(negedge clk);
@@ -795,6 +824,7 @@ module tb_tree
     errors = 0;
     hand_errors = 0;
     checked_words = 0;
+    state_checks = 0;
     fires_seen = 0;
     word_index = 0;
     if (!$value$plusargs("test=%s", test)) test = "random";
@@ -824,8 +854,9 @@ module tb_tree
       expect_fires(expected[i].cond, expected[i].times, expected[i].sources, expected[i].ids);
     end
 
-    $display("tree %s seed %0d: %0d words, %0d fires, %0d mismatches, %0d hand errors", test, seed,
-             checked_words, fires_seen, errors, hand_errors);
+    $display(
+        "tree %s seed %0d: %0d words, %0d fires, %0d comparator states, %0d mismatches, %0d hand errors",
+        test, seed, checked_words, fires_seen, state_checks, errors, hand_errors);
     if (errors == 0 && hand_errors == 0 && checked_words > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -89,6 +89,12 @@ package tree_tb_pkg;
     bit held_match[NS][NumComparators];
     bit [4:0] prefix[NS][NumComparators];  // first five I2C address bits
 
+    // value bits of the instance against A and B, as the self-test observes them
+    bit mismatch[NS][NumComparators];
+    bit [1:0] order_low[NS][NumComparators];
+    bit [1:0] order_high[NS][NumComparators];
+    bit format_seen[NS][NumComparators];  // CAN_ID or I2C_ADDR selected since the restart
+
     function new();
       reset();
     endfunction
@@ -104,7 +110,49 @@ package tree_tb_pkg;
         held_match[s][c] = 1'b0;
         prefix[s][c] = '0;
       end
+      clear_observed();
       last_epoch = '0;
+    endfunction
+
+    // ORDER CODES AND THE OBSERVED STATE
+    localparam bit [1:0] OrderEq = 2'd0;
+    localparam bit [1:0] OrderLt = 2'd1;
+    localparam bit [1:0] OrderGt = 2'd2;
+
+    function void clear_observed();
+      foreach (mismatch[s, c]) begin
+        held[s][c] = 1'b0;
+        held_match[s][c] = 1'b0;
+        mismatch[s][c] = 1'b0;
+        order_low[s][c] = OrderEq;
+        order_high[s][c] = OrderEq;
+        format_seen[s][c] = 1'b0;
+      end
+    endfunction
+
+    // A selected lane folds its bit into the mismatch and the orders, decided or not.
+    function void observe_lane(int unsigned s, int unsigned c, cmp_cfg_t cfg, fe_lane_t ln);
+      longint unsigned above = ~((64'd1 << (ln.width_m1 + 1)) - 1) & 64'hFFFF_FFFF;
+      bit low_bit = cfg.a[ln.weight];
+      bit high_bit = cfg.b[ln.weight];
+      if (ln.first) begin
+        mismatch[s][c] = (64'(cfg.a & cfg.b) & above) != 0;
+        order_low[s][c] = (ln.msb_first && (64'(cfg.a) & above) != 0) ? OrderLt : OrderEq;
+        order_high[s][c] = (ln.msb_first && (64'(cfg.b) & above) != 0) ? OrderLt : OrderEq;
+      end
+      if (ln.value != low_bit && high_bit) mismatch[s][c] = 1'b1;
+      if (ln.value != low_bit && (!ln.msb_first || order_low[s][c] == OrderEq)) begin
+        order_low[s][c] = ln.value ? OrderGt : OrderLt;
+      end
+      if (ln.value != high_bit && (!ln.msb_first || order_high[s][c] == OrderEq)) begin
+        order_high[s][c] = ln.value ? OrderGt : OrderLt;
+      end
+    endfunction
+
+    // LIVE at bit 0 up to ORD_HIGH at bits 7:6
+    function bit [7:0] observed(int unsigned s, int unsigned c);
+      return {order_high[s][c], order_low[s][c], mismatch[s][c], held_match[s][c], held[s][c],
+              live[s][c]};
     endfunction
 
     static function bit selects(cmp_cfg_t cfg, field_id_e id, int unsigned occ);
@@ -176,7 +224,9 @@ package tree_tb_pkg;
           live[s][c]  = 1'b0;
           level[s][c] = 1'b0;
         end
+        clear_observed();
       end
+      foreach (format_seen[s, c]) format_seen[s][c] |= has_format(cfg.cmp[s][c]);
       last_epoch = w.epoch;
       res.valid  = w.valid;
       res.epoch  = w.epoch;
@@ -217,6 +267,7 @@ package tree_tb_pkg;
                 bit vlast;
                 bit reveal = 1'b0;
                 bit ten_bit = 1'b0;
+                observe_lane(s, c, cc, ln);
                 if (ln.first) begin
                   live[s][c] = 1'b1;
                   value[s][c] = 0;
