@@ -166,5 +166,6 @@ module lvt_bist_record
 
   // ASSERTIONS
   `LVT_ASSERT(RecordWordKnown, step_o |-> !$isunknown(term_o))
+  `LVT_ASSERT(CmpFoldHeldOutsideSessions, !test_i |=> $stable(cmp_obs_q))
 
 endmodule

@@ -43,7 +43,7 @@ module lvt_cmp
   typedef struct packed {
     logic   live;      // selected instance open, no event or drop yet
     logic   gate;      // format known and agreeing
-    logic   held;      // value decided while the gate was shut
+    logic   held;      // deciding bit reached, result kept while the gate is shut
     logic   result;    // match of the held decision
     logic   ones;      // I2C address bits so far all ones
     logic   mismatch;  // a masked bit is known to differ
