@@ -1403,9 +1403,9 @@ Unit               Inputs                                                       
 ``lvt_slot``       ``enable_i``, ``restart_i``, ``cfg_i``, ``tag_i``, ``level_i``,  7            ``fe_tag_o``, ``fe_lane_o[lane]``, ``fe_marker_o[2]``
                    ``edge_i``
 ``lvt_tree``       ``slot_enable_i``, ``slot_restart_i``,                           9            ``tag_o``, ``fire_o[cond][pos]``, ``source_o[cond][pos]``,
-                   ``cmp_cfg_i[slot][cmp]``, ``cond_cfg_i[cond]``, ``tag_i``,                    ``field_o[cond][pos]``; ``cmp_event_o[slot][cmp][pos]`` and
-                   ``fe_lane_i[slot][lane]``, ``fe_marker_i[slot][2]``,             8            ``cmp_level_o[slot][cmp][pos]`` for the self-test
-                   ``qual_valid_i``, ``qual_pos_i``
+                   ``cmp_cfg_i[slot][cmp]``, ``cond_cfg_i[cond]``, ``tag_i``,                    ``field_o[cond][pos]``; ``cmp_event_o[slot][cmp][pos]``,
+                   ``fe_lane_i[slot][lane]``, ``fe_marker_i[slot][2]``,             8            ``cmp_level_o[slot][cmp][pos]`` and ``cmp_state_o[slot][cmp]``
+                   ``qual_valid_i``, ``qual_pos_i``                                              for the self-test
 ``lvt_seq``        ``commit_i``, ``disarm_i``, ``epoch_i``, ``single_shot_i``,      11           ``tag_o``, ``trigger_o``, ``trig_pos_o``, ``trig_state_o``,
                    ``branch_cfg_i``, ``counter_cfg_i``, ``timer_cfg_i``,                         ``trig_source_o``, ``trig_field_o``, ``rearm_o``, ``rearm_pos_o``,
                    ``holdoff_cfg_i``, ``slot_cfg_i``, ``cond_cfg_i``, ``tag_i``,                 ``arm_state_o``, ``state_o``, ``overrun_o``, ``slot_run_o[slot]``,
@@ -1449,10 +1449,13 @@ word, serial out
 test configuration        bist, top       comparators, conditions, branches, counters, timers,
                                           holdoff, selected at the tree and sequencer ports
 ``step_overrun``          seq, bist       cycle 11: the word would take more than 4 branches
-``test_obs``              seq, bist       cycle 11: observation fold ``F`` of the word (96 bits),
-                                          loaded while ``test`` is high
+``test_obs``              seq, bist       cycle 11: fold of the sequencer parts of ``O`` in 96
+                                          bits, loaded while ``test`` is high
 ``cmp_event``,            tree, bist      cycle 8: comparator events and levels for the record MISR
 ``cmp_level``
+``cmp_state``             tree, bist      cycle 8: ``CMP`` part of ``O``, folded in
+                                          ``lvt_bist_record`` and delayed to cycle 11 there, with
+                                          the delay loaded only in a TREE session
 ``fire``, ``source``,     tree, bist      cycle 9: condition outputs for the record MISR
 ``field``
 ========================  ==============  ========================================================
