@@ -363,8 +363,9 @@ random comparator state and folds it in from bit 2,777 of the vector in the
 large build and bit 815 in the small one, which it derives from the
 specification's vector length and the LEFT and HLEFT parts that follow. The
 ``lvt_tree`` unit test compares the state of every comparator after every
-word with its own reference, except for comparators on ``CAN_ID`` and
-``I2C_ADDR``, whose format rules are no part of that state. No unit test
+word with its own reference. A comparator set to ``CAN_ID`` or ``I2C_ADDR``
+since its last restart is left out, because the format rules of those fields
+are no part of that state. No unit test
 computes the sequencer parts of the vector. Those are checked only through
 the model's signatures at the top level.
 
