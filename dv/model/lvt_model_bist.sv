@@ -94,6 +94,8 @@ class lvt_model_bist;
   localparam int unsigned CountBits = 25;
   localparam int unsigned TimeBits = 40;
   localparam int unsigned ConditionBits = 1 + SourceW + FieldW;
+  localparam int unsigned ComparatorBits = 8;
+  localparam int unsigned EntryBitsMax = 5;
 
   // generator indices
   localparam int unsigned GenLine = 0;
@@ -125,6 +127,7 @@ class lvt_model_bist;
   longint unsigned tree_steps;  // branches taken, re-arms not counted
   longint unsigned tree_table_entries;  // first-branch entries with VALID
   longint unsigned tree_held_words;  // words with a counter, timer or holdoff value
+  longint unsigned tree_live_ends;  // comparators LIVE at the end of a word, over all words
   longint unsigned slot_lanes[MaxSlots];  // used lanes of the last SLOT session
   longint unsigned slot_markers[MaxSlots];
 
@@ -830,6 +833,23 @@ class lvt_model_bist;
     return '0;
   endfunction
 
+  // ENTRY COUNTS
+  // CW = ceil(log2(SPC + 2)) bits hold 0 to SPC + 1
+  function int unsigned entry_bits();
+    return $clog2(build.spc + 2);
+  endfunction
+
+  // What a count of limit would have left after the firings at positions
+  // from to SPC - 1, saturated at SPC + 1
+  function bit [EntryBitsMax-1:0] entry_left(longint limit, bit [MaxSpc-1:0] fire, int unsigned from);
+    longint left;
+    left = limit;
+    for (int unsigned p = from; p < build.spc; p++) if (fire[p]) left--;
+    if (left < 0) left = 0;
+    if (left > build.spc) left = build.spc + 1;
+    return EntryBitsMax'(left);
+  endfunction
+
   // Fold F of the observation vector O of the word that has just run
   function bit [RecordWidth-1:0] observation_fold(const ref word_start_t start);
     bit [ObservationMax-1:0] vector;
@@ -884,6 +904,28 @@ class lvt_model_bist;
         vector[at+:ConditionBits] = {field_map[k][p], source_map[k][p], fire_map[k][p]};
         at += ConditionBits;
       end
+    end
+    // comparators, comparator fastest
+    for (int s = 0; s < build.num_slots; s++) begin
+      for (int c = 0; c < NumComparators; c++) begin
+        vector[at+:ComparatorBits] = slots[s].comparators[c].observed();
+        if (slots[s].comparators[c].live) tree_live_ends++;
+        at += ComparatorBits;
+      end
+    end
+
+    // entry counts, entry position fastest
+    for (int k = 0; k < build.num_counters; k++) begin
+      for (int e = 0; e <= build.spc; e++) begin
+        vector[at+:EntryBitsMax] = entry_left(test_cfg.counter_limit[k],
+                                              fire_map[test_cfg.counter_cond[k]], e);
+        at += entry_bits();
+      end
+    end
+    for (int p = 0; p < build.spc; p++) begin
+      vector[at+:EntryBitsMax] = entry_left(test_cfg.holdoff_events,
+                                            fire_map[test_cfg.holdoff_cond], p + 1);
+      at += entry_bits();
     end
     observation_bits = at;
     tree_steps += sequencer.branch_steps;
@@ -1056,6 +1098,7 @@ class lvt_model_bist;
     tree_steps = 0;
     tree_table_entries = 0;
     tree_held_words = 0;
+    tree_live_ends = 0;
 
     remaining = length;
     while (remaining > 0) begin

@@ -15,6 +15,20 @@ class lvt_model_comparator;
   bit pending;  // matched before the format was known
   bit [6:0] address_bits;  // I2C address byte bits as they arrive
 
+  // running state seen by the self-test observation points
+  localparam bit [1:0] OrderEq = 2'd0;
+  localparam bit [1:0] OrderLt = 2'd1;
+  localparam bit [1:0] OrderGt = 2'd2;
+
+  bit live;
+  bit decided;
+  bit result;
+  bit mismatch;
+  bit [1:0] order_low;
+  bit [1:0] order_high;
+  bit bit_decided;  // the last take_bit call decided an instance
+  bit bit_match;
+
   function new(int unsigned slot, int unsigned index);
     this.slot  = slot;
     this.index = index;
@@ -29,6 +43,14 @@ class lvt_model_comparator;
     level = 0;
     tracking = 0;
     pending = 0;
+    live = 0;
+    decided = 0;
+    result = 0;
+    mismatch = 0;
+    order_low = OrderEq;
+    order_high = OrderEq;
+    bit_decided = 0;
+    bit_match = 0;
   endfunction
 
   function bit selects(field_id_e field, int unsigned occurrence);
@@ -42,6 +64,54 @@ class lvt_model_comparator;
     level = 0;
     tracking = 0;
     pending = 0;
+    live = 0;
+  endfunction
+
+  // marker with an event id that this comparator selects
+  function void end_selected(field_id_e field);
+    if (selects(field, 0)) live = 0;
+  endfunction
+
+  // OBSERVED STATE
+  // A field bit on a valid lane, ahead of its decision. Errors and marker
+  // events are one-bit instances for the decision but never pass here.
+  function void observe_bit(fe_lane_t lane);
+    bit [31:0] a;
+    bit [31:0] b;
+    bit [31:0] above;
+    int unsigned weight;
+
+    if (lane.field == FIELD_NONE || !selects(lane.field, lane.occurrence)) return;
+    a = cfg.cmp_a[slot][index];
+    b = cfg.cmp_b[slot][index];
+    weight = lane.weight;
+    above = (lane.width_m1 >= 31) ? '0 : ~((32'd1 << (lane.width_m1 + 1)) - 1);
+    if (lane.first) begin
+      live = 1;
+      decided = 0;
+      mismatch = (a & b & above) != 0;
+      order_low = (lane.msb_first && (a & above) != 0) ? OrderLt : OrderEq;
+      order_high = (lane.msb_first && (b & above) != 0) ? OrderLt : OrderEq;
+    end
+    if (lane.value != a[weight] && b[weight]) mismatch = 1;
+    if (lane.value != a[weight] && (!lane.msb_first || order_low == OrderEq))
+      order_low = lane.value ? OrderGt : OrderLt;
+    if (lane.value != b[weight] && (!lane.msb_first || order_high == OrderEq))
+      order_high = lane.value ? OrderGt : OrderLt;
+  endfunction
+
+  // after take_bit on the same lane
+  function void observe_decision(fe_lane_t lane);
+    if (lane.field == FIELD_NONE || !selects(lane.field, lane.occurrence)) return;
+    if (!bit_decided || !live) return;
+    live = 0;
+    decided = 1;
+    result = bit_match;
+  endfunction
+
+  // {ORD_HIGH, ORD_LOW, MISMATCH, RESULT, DECIDED, LIVE}
+  function bit [7:0] observed();
+    return {order_high, order_low, mismatch, result, decided, live};
   endfunction
 
   // clear at the first bit of a selected instance
@@ -80,6 +150,8 @@ class lvt_model_comparator;
     bit format;
     int unsigned value_width_m1;
 
+    bit_decided = 0;
+    bit_match = 0;
     if (!selects(field, occurrence)) return 0;
     format = cfg.cmp_format[slot][index];
     if (first) begin
@@ -129,6 +201,8 @@ class lvt_model_comparator;
             tracking = 0;
             pending = 0;
             level = 1;
+            bit_decided = 1;
+            bit_match = 1;
             return 1;
           end
         end
@@ -187,6 +261,8 @@ class lvt_model_comparator;
       return 0;
     end
     tracking = 0;
+    bit_decided = 1;
+    bit_match = match;
     if (match) level = 1;
     return match;
   endfunction

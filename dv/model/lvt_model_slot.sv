@@ -229,7 +229,10 @@ class lvt_model_slot;
         foreach (comparators[c]) comparators[c].end_frame();
       end
       if (markers[i].field != FIELD_NONE) begin
-        foreach (comparators[c]) comparators[c].clear_on_first(markers[i].field, 0, 1);
+        foreach (comparators[c]) begin
+          comparators[c].clear_on_first(markers[i].field, 0, 1);
+          comparators[c].end_selected(markers[i].field);
+        end
       end
     end
     foreach (lanes[i]) begin
@@ -251,17 +254,21 @@ class lvt_model_slot;
     foreach (lanes[i]) begin
       if (lanes[i].pos != pos) continue;
       foreach (comparators[c]) begin
-        if (lanes[i].valid && comparators[c].take_bit(
-                lanes[i].field,
-                lanes[i].occurrence,
-                lanes[i].value,
-                lanes[i].weight,
-                lanes[i].width_m1,
-                lanes[i].first,
-                lanes[i].last,
-                lanes[i].msb_first
-            ))
-          fired[c] = 1;
+        if (lanes[i].valid) begin
+          comparators[c].observe_bit(lanes[i]);
+          if (comparators[c].take_bit(
+                  lanes[i].field,
+                  lanes[i].occurrence,
+                  lanes[i].value,
+                  lanes[i].weight,
+                  lanes[i].width_m1,
+                  lanes[i].first,
+                  lanes[i].last,
+                  lanes[i].msb_first
+              ))
+            fired[c] = 1;
+          comparators[c].observe_decision(lanes[i]);
+        end
         if (lanes[i].err_valid && comparators[c].take_bit(lanes[i].err_field, 0, 1, 0, 0, 1, 1, 1))
           fired[c] = 1;
         if (lanes[i].valid && lanes[i].field == CAN_IDE && comparators[c].take_ide(lanes[i].value))

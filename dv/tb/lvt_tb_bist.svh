@@ -379,9 +379,9 @@
                  name, data, bist.sig_rec, bist.tree_periods, bist.tree_triggers,
                  bist.tree_rearms, bist.tree_overruns, bist.tree_events, bist.tree_references,
                  end_clock - start_clock);
-        $display("  observation: %0d words with a nonzero fold, %0d steps, %0d valid first-branch entries, %0d words with counter, timer or holdoff values",
+        $display("  observation: %0d words with a nonzero fold, %0d steps, %0d valid first-branch entries, %0d words with counter, timer or holdoff values, %0d comparators LIVE at a word end",
                  bist.tree_fold_words, bist.tree_steps, bist.tree_table_entries,
-                 bist.tree_held_words);
+                 bist.tree_held_words, bist.tree_live_ends);
         if (bist.tree_overruns > 0)
           $display("  first overrun word is word %0d of the session", bist.tree_first_overrun);
         tree_overrun_words += bist.tree_overruns;

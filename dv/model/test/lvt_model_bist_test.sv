@@ -339,6 +339,97 @@ module lvt_model_bist_test;
                                    cfg.holdoff_events == 4);
     endfunction
 
+    // COMPARATOR STATE
+    static function fe_lane_t field_lane(field_id_e field, int unsigned weight, bit value,
+                                         int unsigned width, bit msb_first, bit first, bit last,
+                                         int unsigned pos);
+      fe_lane_t lane;
+      lane = '0;
+      lane.valid = 1;
+      lane.field = field;
+      lane.weight = WeightW'(weight);
+      lane.value = value;
+      lane.width_m1 = WeightW'(width - 1);
+      lane.msb_first = msb_first;
+      lane.first = first;
+      lane.last = last;
+      lane.pos = PosW'(pos);
+      return lane;
+    endfunction
+
+    // Words of one slot through comparator 0, observed state after each.
+    // Expected bytes are {ORD_HIGH, ORD_LOW, MISMATCH, RESULT, DECIDED,
+    // LIVE}, worked out by hand from the Self-test section.
+    function automatic void comparator_state();
+      lvt_model_cfg cfg;
+      lvt_model_slot slot;
+      fe_lane_t lanes[$];
+      fe_marker_t markers[$];
+      fe_marker_t marker;
+
+      cfg = new(large_build);
+      foreach (cfg.cmp_enable[s, c]) cfg.cmp_enable[s][c] = 0;
+      cfg.cmp_enable[0][0] = 1;
+      cfg.cmp_kind[0][0] = CMP_IN_RANGE;
+      cfg.cmp_field[0][0] = CAN_DLC;
+      cfg.cmp_occ_any[0][0] = 1;
+      cfg.cmp_a[0][0] = 32'h03;
+      cfg.cmp_b[0][0] = 32'h1A;
+      slot = new(0, large_build);
+      slot.configure(cfg);
+      slot.restart();
+
+      // DLC 5 in range 3 to 26: B has bit 4 above the width, so ORD_HIGH
+      // starts LT and stays there. The range decides at the second bit.
+      lanes = '{field_lane(CAN_DLC, 3, 0, 4, 1, 1, 0, 1), field_lane(CAN_DLC, 2, 1, 4, 1, 0, 0, 6)};
+      markers.delete();
+      slot.load_field_events(lanes, markers);
+      for (int p = 0; p < 16; p++) slot.step(p);
+      check($sformatf("comparator state after an in-range match: %02h",
+                      slot.comparators[0].observed()), slot.comparators[0].observed() == 8'h66);
+      lanes = '{field_lane(CAN_DLC, 1, 0, 4, 1, 0, 0, 2), field_lane(CAN_DLC, 0, 1, 4, 1, 0, 1, 7)};
+      slot.load_field_events(lanes, markers);
+      for (int p = 0; p < 16; p++) slot.step(p);
+      check($sformatf("comparator state after bits past the decision: %02h",
+                      slot.comparators[0].observed()), slot.comparators[0].observed() == 8'h6E);
+
+      // A new instance cut by a frame start keeps RESULT and drops LIVE
+      lanes = '{field_lane(CAN_DLC, 3, 0, 4, 1, 1, 0, 0)};
+      slot.load_field_events(lanes, markers);
+      for (int p = 0; p < 16; p++) slot.step(p);
+      check($sformatf("comparator state on an open instance: %02h",
+                      slot.comparators[0].observed()), slot.comparators[0].observed() == 8'h45);
+      marker = '0;
+      marker.valid = 1;
+      marker.frame_start = 1;
+      marker.field = FIELD_NONE;
+      marker.pos = PosW'(5);
+      lanes.delete();
+      markers = '{marker};
+      slot.load_field_events(lanes, markers);
+      for (int p = 0; p < 16; p++) slot.step(p);
+      check($sformatf("comparator state after a frame start: %02h",
+                      slot.comparators[0].observed()), slot.comparators[0].observed() == 8'h44);
+
+      // LSB-first mask compare of 0x5A against A = 0x1A5, B = 0x1F0. A & B
+      // has bit 8, so the first bit decides a mismatch, and the orders
+      // follow every differing bit.
+      cfg.cmp_kind[0][0] = CMP_MASK_EQ;
+      cfg.cmp_field[0][0] = UART_DATA;
+      cfg.cmp_a[0][0] = 32'h1A5;
+      cfg.cmp_b[0][0] = 32'h1F0;
+      lanes = '{field_lane(UART_DATA, 0, 0, 8, 0, 1, 0, 1), field_lane(UART_DATA, 1, 1, 8, 0, 0, 0, 6),
+                field_lane(UART_DATA, 2, 0, 8, 0, 0, 0, 11)};
+      markers.delete();
+      slot.load_field_events(lanes, markers);
+      for (int p = 0; p < 16; p++) slot.step(p);
+      check($sformatf("comparator state of an LSB-first mask compare: %02h",
+                      slot.comparators[0].observed()), slot.comparators[0].observed() == 8'h9A);
+
+      // Comparator 1 selects nothing and stays 0
+      check("unselected comparator state", slot.comparators[1].observed() == 8'h00);
+    endfunction
+
     // SESSIONS
     // A session is a function of its seed and length alone, and a longer
     // session does not reproduce the signature of a shorter one.
@@ -362,7 +453,7 @@ module lvt_model_bist_test;
             bist.tree_overruns
             ), activity > 0 && bist.tree_events > 0);
       check($sformatf("observation vector spc %0d: %0d bits", build.spc, bist.observation_bits),
-            bist.observation_bits == ((build.spc == 16) ? 2777 : 815));
+            bist.observation_bits == ((build.spc == 16) ? 3325 : 983));
       bist.tree_session(1, 5000);
       first = bist.sig_rec;
       bist.tree_session(1, 5000);
@@ -424,6 +515,7 @@ module lvt_model_bist_test;
       config_decoder(small_build);
       config_fields();
       deterministic_config();
+      comparator_state();
       field_signature(large_build, 32'h16da_ed51);
       field_signature(small_build, 32'h0f1c_6fdc);
       tree_sessions(large_build);
