@@ -67,7 +67,7 @@ class lvt_model_comparator;
     live = 0;
   endfunction
 
-  // marker with an event id that this comparator selects
+  // marker event or error lane that this comparator selects
   function void end_selected(field_id_e field);
     if (selects(field, 0)) live = 0;
   endfunction

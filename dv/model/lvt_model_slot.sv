@@ -269,8 +269,10 @@ class lvt_model_slot;
             fired[c] = 1;
           comparators[c].observe_decision(lanes[i]);
         end
-        if (lanes[i].err_valid && comparators[c].take_bit(lanes[i].err_field, 0, 1, 0, 0, 1, 1, 1))
-          fired[c] = 1;
+        if (lanes[i].err_valid) begin
+          comparators[c].end_selected(lanes[i].err_field);
+          if (comparators[c].take_bit(lanes[i].err_field, 0, 1, 0, 0, 1, 1, 1)) fired[c] = 1;
+        end
         if (lanes[i].valid && lanes[i].field == CAN_IDE && comparators[c].take_ide(lanes[i].value))
           fired[c] = 1;
       end
