@@ -345,12 +345,24 @@ Test point                 Fault group it serves                           Unit 
                            their subtractors, floors and expiry compares
 ``HOLD_TIME``,             holdoff registers and their subtractors         top-level signatures
 ``HOLD_EVENTS``
+``LEFT[k][e]``,            suffix counts and small left counts of every    top-level signatures
+``HLEFT[p]``               entry and trigger position, which otherwise
+                           reach a register only at the one position
+                           that the loop picks
 mask sets 0 to 3           chains of several branches and overrun,         ``lvt_bist`` unit: decoded
                            conditions firing at the same position          configuration of odd periods
 mask sets 4 to 7           range comparators at their bounds               ``lvt_bist`` unit, as above
 odd mask sets              upper bits and borrows of counters, timers      ``lvt_bist`` unit, as above
                            and holdoff (high bit ``H`` forced on)
 =========================  ==============================================  =====================================
+
+In the sampled run of ``make bist-coverage BIST_COV_ARGS="--sample 8192
+--sample-seed 3"`` before ``LEFT`` and ``HLEFT`` were added, 234 of the 1,537
+undetected ``lvt_seq`` faults were in the entry and trigger counts
+(``count_entry_left``, ``count_suffix``, ``hold_trig_left``, ``hold_after``),
+and these are the group the two parts serve. The 91 in the picks behind the
+loop (``step_entry``, ``entry_small``) are not tapped and are still seen only
+through the counter registers.
 
 The ``lvt_bist`` unit test decodes every configuration word of odd periods
 with the mask table copied from the specification, and XORs a random

@@ -238,6 +238,8 @@ module lvt_seq
   logic [NUM_TIMERS-1:0][TimeW-1:0] timer_now;
   logic [TimeW-1:0] hold_now;
   logic [LimitW-1:0] hold_events_now;
+  logic [NUM_COUNTERS-1:0][SPC:0][CntW-1:0] entry_left;  // per entry position of the word
+  logic [SPC-1:0][CntW-1:0] trig_left;  // per trigger position of the word
 
   logic word_ok;
   assign word_ok = tag_a_q.valid && (tag_a_q.epoch == epoch_i) && !commit_i && !disarm_i;
@@ -428,7 +430,9 @@ module lvt_seq
       .count_now_o(count_now),
       .timer_now_o(timer_now),
       .hold_now_o(hold_now),
-      .hold_events_now_o(hold_events_now)
+      .hold_events_now_o(hold_events_now),
+      .entry_left_o(entry_left),
+      .trig_left_o(trig_left)
   );
 
   // STAGE B: STATE UPDATE
@@ -558,6 +562,7 @@ module lvt_seq
   end
 
   lvt_seq_observe #(
+      .NUM_SLOTS(NUM_SLOTS),
       .NUM_STATES(NUM_STATES),
       .NUM_COUNTERS(NUM_COUNTERS),
       .NUM_TIMERS(NUM_TIMERS),
@@ -585,6 +590,8 @@ module lvt_seq
       .fire_i(fire_a_q),
       .source_i(source_a_q),
       .field_i(field_a_q),
+      .entry_left_i(entry_left),
+      .trig_left_i(trig_left),
       .fold_o(test_obs_o)
   );
 

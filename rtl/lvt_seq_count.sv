@@ -45,7 +45,11 @@ module lvt_seq_count
     output logic [NUM_COUNTERS-1:0][LimitW-1:0] count_now_o,
     output logic [NUM_TIMERS-1:0][TimeW-1:0] timer_now_o,
     output logic [TimeW-1:0] hold_now_o,
-    output logic [LimitW-1:0] hold_events_now_o
+    output logic [LimitW-1:0] hold_events_now_o,
+
+    // Counts left for every entry or trigger position of the word, for the self-test
+    output logic [NUM_COUNTERS-1:0][SPC:0][CntW-1:0] entry_left_o,
+    output logic [SPC-1:0][CntW-1:0] trig_left_o
 );
 
   `include "lvt_assert.svh"
@@ -425,6 +429,8 @@ module lvt_seq_count
   assign timer_now_o = timer_now;
   assign hold_now_o = hold_now;
   assign hold_events_now_o = hold_events_now;
+  assign entry_left_o = count_entry_left;
+  assign trig_left_o = hold_trig_left;
 
   // ASSERTIONS
   `LVT_ASSERT(OneTriggerPick, $onehot0(chain_trigger_i[SeqSteps-1:0]))

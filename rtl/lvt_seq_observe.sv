@@ -2,13 +2,15 @@
 module lvt_seq_observe
   import lvt_pkg::*;
 #(
+    parameter int unsigned NUM_SLOTS = 4,
     parameter int unsigned NUM_STATES = 8,
     parameter int unsigned NUM_COUNTERS = 4,
     parameter int unsigned NUM_TIMERS = 2,
     parameter int unsigned NUM_CONDITIONS = 8,
     parameter int unsigned SPC = 16,
     parameter int unsigned FOLD_W = 96,
-    localparam int unsigned EntryW = 9
+    localparam int unsigned EntryW = 9,
+    localparam int unsigned CntW = $clog2(SPC + 2)
 ) (
     input logic clk_i,
     // Assertions use rst_ni in disable iff, which lint counts as a synchronous use.
@@ -42,6 +44,10 @@ module lvt_seq_observe
     input logic [NUM_CONDITIONS-1:0][SPC-1:0][SourceW-1:0] source_i,
     input field_id_e [NUM_CONDITIONS-1:0][SPC-1:0] field_i,
 
+    // Counts left per entry and trigger position, cycle 10
+    input logic [NUM_COUNTERS-1:0][SPC:0][CntW-1:0] entry_left_i,
+    input logic [SPC-1:0][CntW-1:0] trig_left_i,
+
     output logic [FOLD_W-1:0] fold_o  // cycle 11
 );
 
@@ -60,7 +66,13 @@ module lvt_seq_observe
   localparam int unsigned HoldEventsLsb = HoldTimeLsb + TimeW;
   localparam int unsigned CondLsb = HoldEventsLsb + LimitW;
   localparam int unsigned CondEntryW = 1 + SourceW + FieldW;
-  localparam int unsigned ObsW = CondLsb + NUM_CONDITIONS * SPC * CondEntryW;
+  localparam int unsigned CmpLsb = CondLsb + NUM_CONDITIONS * SPC * CondEntryW;
+  localparam int unsigned CmpEntryW = 8;
+  localparam int unsigned EntryLeftW = NUM_COUNTERS * (SPC + 1) * CntW;
+  localparam int unsigned TrigLeftW = SPC * CntW;
+  localparam int unsigned EntryLeftLsb = CmpLsb + NUM_SLOTS * NumComparators * CmpEntryW;
+  localparam int unsigned TrigLeftLsb = EntryLeftLsb + EntryLeftW;
+  localparam int unsigned ObsW = TrigLeftLsb + TrigLeftW;
 
   function automatic logic [FOLD_W-1:0] fold(input logic [ObsW-1:0] vector);
     fold = '0;
@@ -102,12 +114,15 @@ module lvt_seq_observe
   end
 
   // REGISTERS
-  // The steps are registered before their fold, so that the loop nets see one flop input
-  // each and no XOR tree.
+  // The comparator part of the vector is folded in the record path, so its bits stay 0 here.
+  // The steps and the counts left are registered before their fold, so that the loop nets and
+  // the entry counts see one flop input each and no XOR tree.
   logic [ObsW-1:0] rest;
-  logic [ObsW-1:0] steps;
+  logic [ObsW-1:0] taps;
   logic [SeqSteps-1:0][StepW-1:0] step_d;
   logic [SeqSteps-1:0][StepW-1:0] step_q;
+  logic [EntryLeftW-1:0] entry_left_q;
+  logic [TrigLeftW-1:0] trig_left_q;
   logic [FOLD_W-1:0] rest_q;
 
   always_comb begin
@@ -127,24 +142,30 @@ module lvt_seq_observe
         };
       end
     end
-    steps = '0;
-    steps[StepsW-1:0] = step_q;
+    taps = '0;
+    taps[StepsW-1:0] = step_q;
+    taps[EntryLeftLsb+:EntryLeftW] = entry_left_q;
+    taps[TrigLeftLsb+:TrigLeftW] = trig_left_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q <= '0;
+      entry_left_q <= '0;
+      trig_left_q <= '0;
       rest_q <= '0;
     end else if (test_i) begin
       step_q <= step_d;
+      entry_left_q <= entry_left_i;
+      trig_left_q <= trig_left_i;
       rest_q <= fold(rest);
     end
   end
 
-  assign fold_o = rest_q ^ fold(steps);
+  assign fold_o = rest_q ^ fold(taps);
 
   // ASSERTIONS
   `LVT_ASSERT(OneStepPosition, $onehot0(step_at_i[0]))
-  `LVT_ASSERT(GatedOutsideSessions, !test_i |=> $stable(rest_q))
+  `LVT_ASSERT(GatedOutsideSessions, !test_i |=> $stable(fold_o))
 
 endmodule
