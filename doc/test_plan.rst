@@ -265,12 +265,17 @@ input is XORed with the observation fold, which the model builds from the
 branches that its sequencer took in the word, a first-branch table computed
 from the word's fire maps for every state and entry position, the counter,
 timer and holdoff values that its sequencer held at the first sample of the
-word, and every condition's fire, source and field at every position. The
-model counts the words that would take more than four
+word, every condition's fire, source and field at every position, the
+running state of every comparator after the word, and the counts that each
+counter and the event holdoff would have left at the end of the word from
+every entry or trigger position. The model's comparators keep that state in
+the terms of the specification (LIVE, DECIDED, RESULT, MISMATCH and the two
+orders) beside their own decision. The model counts the words that would take more than four
 branches (record bit 27), the comparator events, the field generator
 instances with a reference, the words with a nonzero observation fold, the
-steps, the valid first-branch entries and the words with a counter, timer or
-holdoff value, and the testbench prints them per session.
+steps, the valid first-branch entries, the words with a counter, timer or
+holdoff value and the comparators left LIVE at the end of a word, and the
+testbench prints them per session.
 
 We place a lane by the decision that made it, so lane ``i`` holds the field
 bit of the word's decision ``i``, and a UART false start takes no lane. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
@@ -305,7 +310,7 @@ generator words             the first four words of generators 0, 4, 8 and 9 for
 compressors                 MISR state and signature of fixed vector sequences at widths 96,
                             98 and 134, from the same script
 sizes                       field-event vector width (134, 98), configuration words
-                            (95, 48) and observation vector length (2,777, 815)
+                            (95, 48) and observation vector length (3,325, 983)
 masked configuration        all-ones words stay as they are in an even period, and in
                             period 3 of the large build decode to the configuration of
                             mask set 1 worked out by hand from the specification's tables
@@ -320,6 +325,11 @@ configuration decoder       all-ones and all-zeros words decode to the widest an
                             narrowest test configuration, and crafted words give the sparse
                             masks, the range swap, the occurrence terms, the condition AND
                             terms and the ``H(n)`` terms that the same script computes
+comparator state            one comparator driven lane by lane through a slot: an MSB-first
+                            in-range match at its second bit with a high bound above the
+                            width, bits past the decision, a new instance cut by a frame
+                            start, and an LSB-first mask compare decided at its first bit,
+                            each state byte worked out by hand from the specification
 TREE session                triggers, re-arms and comparator events over 11 periods
                             (5,121 words), the same signature for the
                             same seed and length, and a different one for one word less or
