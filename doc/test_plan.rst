@@ -293,11 +293,15 @@ narrows the mismatch to the first differing word of the session in the same
 way. ``+TREE_SEED=n +TREE_LENGTH=n`` makes ``bist_tree`` run that one TREE
 session after its SLOT session.
 
-With the observation fold and the deterministic configurations in the RTL, we
+With the comparator state and the entry counts in the observation fold, we
 ran ``bist_tree`` once for each of seeds 1, 34 and 0xFFFF_FFFF at lengths 1,
 512, 513, 4,096 and 65,536 in both builds (30 runs through
-``make -f dv/dv.mk run-list`` with a list of such lines), and every record
-signature equalled the model's. These runs are not in ``tests.list``.
+``make -f dv/dv.mk run-list`` with a list of such lines, each with
+``+TREE_SEED`` and ``+TREE_LENGTH``), and every record signature equalled the
+model's. These runs are not in ``tests.list``. We also ran the seed 1,
+4,096-word session in both builds against working copies of the model that
+left ``CMP``, ``LEFT`` or ``HLEFT`` out of the fold, and each of the six
+signatures differed from the design's, so every part reaches the signature.
 
 The model checks are:
 
