@@ -841,7 +841,8 @@ class lvt_model_bist;
 
   // What a count of limit would have left after the firings at positions
   // from to SPC - 1, saturated at SPC + 1
-  function bit [EntryBitsMax-1:0] entry_left(longint limit, bit [MaxSpc-1:0] fire, int unsigned from);
+  function bit [EntryBitsMax-1:0] entry_left(longint limit, bit [MaxSpc-1:0] fire,
+                                              int unsigned from);
     longint left;
     left = limit;
     for (int unsigned p = from; p < build.spc; p++) if (fire[p]) left--;
@@ -905,6 +906,7 @@ class lvt_model_bist;
         at += ConditionBits;
       end
     end
+
     // comparators, comparator fastest
     for (int s = 0; s < build.num_slots; s++) begin
       for (int c = 0; c < NumComparators; c++) begin
