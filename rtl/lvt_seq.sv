@@ -278,36 +278,52 @@ module lvt_seq
   endfunction
 
   // First step of a carried-over state
+  // The first step is formed for every state in parallel, with the state as a constant, and
+  // the registered state only picks among them. The branch select and everything behind it
+  // then stay off the loop path.
+  step_t [NUM_STATES-1:0] state_first;
+  logic [NUM_STATES-1:0] state_first_valid;
   step_t first_step;
-  logic  first_valid;
+  logic first_valid;
 
-  lvt_seq_first #(
-      .NUM_STATES(NUM_STATES),
-      .NUM_COUNTERS(NUM_COUNTERS),
-      .NUM_TIMERS(NUM_TIMERS),
-      .NUM_CONDITIONS(NUM_CONDITIONS),
-      .SPC(SPC)
-  ) u_first (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .state_hot_i(state_q),
-      .branch_cfg_i(branch_cfg_q),
-      .counter_cfg_i(counter_cfg_q),
-      .timer_cfg_i(timer_cfg_q),
-      .fire_i(fire_a_q),
-      .count_fire_i(count_fire_a_q),
-      .count_prefix_i(count_prefix_a_q),
-      .count_left_i(count_left_q),
-      .timer_here_i(timer_here_q),
-      .timer_pos_i(timer_pos_q),
-      .timer_passed_i(timer_passed_q),
-      .valid_o(first_valid),
-      .at_o(first_step.at),
-      .trigger_o(first_step.trigger),
-      .next_hot_o(first_step.next),
-      .src_timer_o(first_step.src_timer),
-      .src_index_o(first_step.src_index)
-  );
+  for (genvar s = 0; s < NUM_STATES; s++) begin : g_first
+    lvt_seq_first #(
+        .NUM_STATES(NUM_STATES),
+        .NUM_COUNTERS(NUM_COUNTERS),
+        .NUM_TIMERS(NUM_TIMERS),
+        .NUM_CONDITIONS(NUM_CONDITIONS),
+        .SPC(SPC)
+    ) u_first (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .state_hot_i(NUM_STATES'(1) << s),
+        .branch_cfg_i(branch_cfg_q),
+        .counter_cfg_i(counter_cfg_q),
+        .timer_cfg_i(timer_cfg_q),
+        .fire_i(fire_a_q),
+        .count_fire_i(count_fire_a_q),
+        .count_prefix_i(count_prefix_a_q),
+        .count_left_i(count_left_q),
+        .timer_here_i(timer_here_q),
+        .timer_pos_i(timer_pos_q),
+        .timer_passed_i(timer_passed_q),
+        .valid_o(state_first_valid[s]),
+        .at_o(state_first[s].at),
+        .trigger_o(state_first[s].trigger),
+        .next_hot_o(state_first[s].next),
+        .src_timer_o(state_first[s].src_timer),
+        .src_index_o(state_first[s].src_index)
+    );
+  end
+
+  always_comb begin
+    first_step  = '0;
+    first_valid = 1'b0;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      first_step  = first_step | (state_first[s] & {$bits(step_t) {state_q[s]}});
+      first_valid = first_valid | (state_first_valid[s] && state_q[s]);
+    end
+  end
 
   // Holdoff exit, from the holdoff registers
   logic hold_exit;

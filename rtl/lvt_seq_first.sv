@@ -132,32 +132,52 @@ module lvt_seq_first
     first_set = bits & ~(seen << 1);
   endfunction
 
+  // The lowest taking branch and its results are formed for every position beside the
+  // prefix OR, so only one AND-OR level follows the first position.
   logic [SPC-1:0] any_take;
-  logic [NumBranches-1:0] taken_here;
+  logic [NumBranches-1:0][SPC-1:0] lowest;  // lowest branch that takes at the position
   logic [NumBranches-1:0] chosen;
+  logic [SPC-1:0] trigger_at;
+  logic [NUM_STATES-1:0][SPC-1:0] next_at;
+  logic [SPC-1:0] src_timer_at;
+  logic [CondW-1:0][SPC-1:0] src_index_at;
 
   always_comb begin
     any_take = '0;
     for (int b = 0; b < NumBranches; b++) begin
-      any_take = any_take | take[b];
+      lowest[b] = take[b] & ~any_take;
+      any_take  = any_take | take[b];
     end
-    at_o = first_set(any_take);
-    for (int b = 0; b < NumBranches; b++) begin
-      taken_here[b] = |(take[b] & at_o);
-    end
-    chosen = taken_here & ~(taken_here - 1'b1);
 
-    valid_o = |any_take;
-    trigger_o = 1'b0;
-    next_hot_o = '0;
-    src_timer_o = 1'b0;
-    src_index_o = '0;
+    trigger_at = '0;
+    next_at = '0;
+    src_timer_at = '0;
+    src_index_at = '0;
     for (int b = 0; b < NumBranches; b++) begin
-      trigger_o = trigger_o | (chosen[b] && (branch[b].action == ACT_TRIGGER));
-      next_hot_o = next_hot_o | (target_hot[b] & {NUM_STATES{chosen[b]}});
-      src_timer_o = src_timer_o | (chosen[b] && (branch[b].kind == BR_TIMEOUT));
-      src_index_o = src_index_o | (((branch[b].kind == BR_COUNTER) ? count_cond[branch[b].index]
-          : branch[b].index) & {CondW{chosen[b]}});
+      logic [CondW-1:0] index;
+      index = (branch[b].kind == BR_COUNTER) ? count_cond[branch[b].index] : branch[b].index;
+      trigger_at = trigger_at | (lowest[b] & {SPC{branch[b].action == ACT_TRIGGER}});
+      for (int n = 0; n < NUM_STATES; n++) begin
+        next_at[n] = next_at[n] | (lowest[b] & {SPC{target_hot[b][n]}});
+      end
+      src_timer_at = src_timer_at | (lowest[b] & {SPC{branch[b].kind == BR_TIMEOUT}});
+      for (int j = 0; j < CondW; j++) begin
+        src_index_at[j] = src_index_at[j] | (lowest[b] & {SPC{index[j]}});
+      end
+    end
+
+    at_o = first_set(any_take);
+    valid_o = |any_take;
+    for (int b = 0; b < NumBranches; b++) begin
+      chosen[b] = |(lowest[b] & at_o);
+    end
+    trigger_o = |(trigger_at & at_o);
+    for (int n = 0; n < NUM_STATES; n++) begin
+      next_hot_o[n] = |(next_at[n] & at_o);
+    end
+    src_timer_o = |(src_timer_at & at_o);
+    for (int j = 0; j < CondW; j++) begin
+      src_index_o[j] = |(src_index_at[j] & at_o);
     end
   end
 
