@@ -265,12 +265,17 @@ input is XORed with the observation fold, which the model builds from the
 branches that its sequencer took in the word, a first-branch table computed
 from the word's fire maps for every state and entry position, the counter,
 timer and holdoff values that its sequencer held at the first sample of the
-word, and every condition's fire, source and field at every position. The
-model counts the words that would take more than four
+word, every condition's fire, source and field at every position, the
+running state of every comparator after the word, and the counts that each
+counter and the event holdoff would have left at the end of the word from
+every entry or trigger position. The model's comparators keep that state in
+the terms of the specification (LIVE, DECIDED, RESULT, MISMATCH and the two
+orders) beside their own decision. The model counts the words that would take more than four
 branches (record bit 27), the comparator events, the field generator
 instances with a reference, the words with a nonzero observation fold, the
-steps, the valid first-branch entries and the words with a counter, timer or
-holdoff value, and the testbench prints them per session.
+steps, the valid first-branch entries, the words with a counter, timer or
+holdoff value and the comparators left LIVE at the end of a word, and the
+testbench prints them per session.
 
 We place a lane by the decision that made it, so lane ``i`` holds the field
 bit of the word's decision ``i``, and a UART false start takes no lane. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
@@ -288,11 +293,15 @@ narrows the mismatch to the first differing word of the session in the same
 way. ``+TREE_SEED=n +TREE_LENGTH=n`` makes ``bist_tree`` run that one TREE
 session after its SLOT session.
 
-With the observation fold and the deterministic configurations in the RTL, we
+With the comparator state and the entry counts in the observation fold, we
 ran ``bist_tree`` once for each of seeds 1, 34 and 0xFFFF_FFFF at lengths 1,
 512, 513, 4,096 and 65,536 in both builds (30 runs through
-``make -f dv/dv.mk run-list`` with a list of such lines), and every record
-signature equalled the model's. These runs are not in ``tests.list``.
+``make -f dv/dv.mk run-list`` with a list of such lines, each with
+``+TREE_SEED`` and ``+TREE_LENGTH``), and every record signature equalled the
+model's. These runs are not in ``tests.list``. We also ran the seed 1,
+4,096-word session in both builds against working copies of the model that
+left ``CMP``, ``LEFT`` or ``HLEFT`` out of the fold, and each of the six
+signatures differed from the design's, so every part reaches the signature.
 
 The model checks are:
 
@@ -305,7 +314,7 @@ generator words             the first four words of generators 0, 4, 8 and 9 for
 compressors                 MISR state and signature of fixed vector sequences at widths 96,
                             98 and 134, from the same script
 sizes                       field-event vector width (134, 98), configuration words
-                            (95, 48) and observation vector length (2,777, 815)
+                            (95, 48) and observation vector length (3,325, 983)
 masked configuration        all-ones words stay as they are in an even period, and in
                             period 3 of the large build decode to the configuration of
                             mask set 1 worked out by hand from the specification's tables
@@ -320,6 +329,11 @@ configuration decoder       all-ones and all-zeros words decode to the widest an
                             narrowest test configuration, and crafted words give the sparse
                             masks, the range swap, the occurrence terms, the condition AND
                             terms and the ``H(n)`` terms that the same script computes
+comparator state            one comparator driven lane by lane through a slot: an MSB-first
+                            in-range match at its second bit with a high bound above the
+                            width, bits past the decision, a new instance cut by a frame
+                            start, and an LSB-first mask compare decided at its first bit,
+                            each state byte worked out by hand from the specification
 TREE session                triggers, re-arms and comparator events over 11 periods
                             (5,121 words), the same signature for the
                             same seed and length, and a different one for one word less or
@@ -349,12 +363,24 @@ Test point                 Fault group it serves                           Unit 
                            and ``B`` configuration bits and the order      word, ``lvt_bist`` unit: place in
                            state, which the record only saw through        the fold, top-level signatures
                            comparator events and levels
+``LEFT[k][e]``,            suffix counts and small left counts of every    top-level signatures
+``HLEFT[p]``               entry and trigger position, which otherwise
+                           reach a register only at the one position
+                           that the loop picks
 mask sets 0 to 3           chains of several branches and overrun,         ``lvt_bist`` unit: decoded
                            conditions firing at the same position          configuration of odd periods
 mask sets 4 to 7           range comparators at their bounds               ``lvt_bist`` unit, as above
 odd mask sets              upper bits and borrows of counters, timers      ``lvt_bist`` unit, as above
                            and holdoff (high bit ``H`` forced on)
 =========================  ==============================================  =====================================
+
+In the sampled run of ``make bist-coverage BIST_COV_ARGS="--sample 8192
+--sample-seed 3"`` before ``LEFT`` and ``HLEFT`` were added, 234 of the 1,537
+undetected ``lvt_seq`` faults were in the entry and trigger counts
+(``count_entry_left``, ``count_suffix``, ``hold_trig_left``, ``hold_after``),
+and these are the group the two parts serve. The 91 in the picks behind the
+loop (``step_entry``, ``entry_small``) are not tapped and are still seen only
+through the counter registers.
 
 The ``lvt_bist`` unit test decodes every configuration word of odd periods
 with the mask table copied from the specification, and XORs a random
