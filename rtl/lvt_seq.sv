@@ -165,9 +165,39 @@ module lvt_seq
   // that no configuration wire enters the loop late. Words of a new epoch reach the loop
   // many clocks after the commit, so they always see the copy of their own configuration.
   branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_q;
+  lvt_seq_pkg::branch_sel_t [NUM_STATES-1:0][NumBranches-1:0] branch_sel_d, branch_sel_q;
   counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_q;
   timer_cfg_t [NUM_TIMERS-1:0] timer_cfg_q;
   logic hold_by_events_q;
+
+  // The action and target of a branch are not operands, so their bits are unused here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lvt_seq_pkg::branch_sel_t decode_branch(input branch_cfg_t branch);
+    /* verilator lint_on UNUSEDSIGNAL */
+    decode_branch = '0;
+    for (int c = 0; c < NUM_CONDITIONS; c++) begin
+      decode_branch.cond[c] = branch.enable && branch.kind == BR_COND && branch.index == CondW'(c);
+    end
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      decode_branch.counter[k] = branch.enable && branch.kind == BR_COUNTER
+          && branch.index == CondW'(k);
+    end
+    for (int t = 0; t < NUM_TIMERS; t++) begin
+      decode_branch.timeout[t] = branch.enable && branch.kind == BR_TIMEOUT
+          && branch.index == CondW'(t);
+      decode_branch.window_in[t] = branch.window == WIN_WITHIN && branch.window_timer == 1'(t);
+      decode_branch.window_after[t] = branch.window == WIN_AFTER && branch.window_timer == 1'(t);
+    end
+    decode_branch.no_window = branch.window == WIN_NONE;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NUM_STATES; s++) begin
+      for (int b = 0; b < NumBranches; b++) begin
+        branch_sel_d[s][b] = decode_branch(branch_cfg_i[s][b]);
+      end
+    end
+  end
 
   word_tag_t tag_a_q;
   logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_a_q;
@@ -191,6 +221,7 @@ module lvt_seq
       field_a_q <= {(NUM_CONDITIONS * SPC) {FIELD_NONE}};
       table_a_q <= '0;
       branch_cfg_q <= '0;
+      branch_sel_q <= '0;
       counter_cfg_q <= '0;
       timer_cfg_q <= '0;
       hold_by_events_q <= 1'b0;
@@ -205,6 +236,7 @@ module lvt_seq
       field_a_q <= field_i;
       table_a_q <= table_d;
       branch_cfg_q <= branch_cfg_i;
+      branch_sel_q <= branch_sel_d;
       counter_cfg_q <= counter_cfg_i;
       timer_cfg_q <= timer_cfg_i;
       hold_by_events_q <= holdoff_cfg_i.by_events;
@@ -298,6 +330,7 @@ module lvt_seq
         .rst_ni(rst_ni),
         .state_hot_i(NUM_STATES'(1) << s),
         .branch_cfg_i(branch_cfg_q),
+        .branch_sel_i(branch_sel_q),
         .counter_cfg_i(counter_cfg_q),
         .timer_cfg_i(timer_cfg_q),
         .fire_i(fire_a_q),

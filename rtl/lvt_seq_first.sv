@@ -13,6 +13,7 @@ module lvt_seq_first
     input logic rst_ni,
     input logic [NUM_STATES-1:0] state_hot_i,
     input branch_cfg_t [NUM_STATES-1:0][NumBranches-1:0] branch_cfg_i,
+    input lvt_seq_pkg::branch_sel_t [NUM_STATES-1:0][NumBranches-1:0] branch_sel_i,
     input counter_cfg_t [NUM_COUNTERS-1:0] counter_cfg_i,
     input timer_cfg_t [NUM_TIMERS-1:0] timer_cfg_i,
     input logic [NUM_CONDITIONS-1:0][SPC-1:0] fire_i,
@@ -37,12 +38,15 @@ module lvt_seq_first
 
   // CURRENT STATE CONFIGURATION
   branch_cfg_t [NumBranches-1:0] branch;
+  lvt_seq_pkg::branch_sel_t [NumBranches-1:0] select;
   logic [NumBranches-1:0][NUM_STATES-1:0] target_hot;
 
   always_comb begin
     branch = '0;
+    select = '0;
     for (int s = 0; s < NUM_STATES; s++) begin
       branch = branch | (branch_cfg_i[s] & {$bits(branch) {state_hot_i[s]}});
+      select = select | (branch_sel_i[s] & {$bits(select) {state_hot_i[s]}});
     end
     for (int b = 0; b < NumBranches; b++) begin
       for (int s = 0; s < NUM_STATES; s++) begin
@@ -95,29 +99,30 @@ module lvt_seq_first
   end
 
   // BRANCH SATISFACTION
+  // The operands are picked by one-hot selects, so that no binary field of the configuration
+  // steers a mux over every position.
   logic [NumBranches-1:0][SPC-1:0] take;
 
   always_comb begin
     for (int b = 0; b < NumBranches; b++) begin
       logic [SPC-1:0] window_ok;
       logic [SPC-1:0] cond_ok;
-      unique case (branch[b].window)
-        WIN_NONE: window_ok = '1;
-        WIN_WITHIN:
-        window_ok = timer_bound[branch[b].window_timer] ? timer_within[branch[b].window_timer] : '0;
-        WIN_AFTER:
-        window_ok = timer_bound[branch[b].window_timer] ? timer_after[branch[b].window_timer] : '0;
-        default: window_ok = '0;
-      endcase
-      unique case (branch[b].kind)
-        BR_COND: cond_ok = fire_pad[branch[b].index];
-        BR_COUNTER: cond_ok = count_bound[branch[b].index] ? count_hit[branch[b].index] : '0;
-        BR_TIMEOUT:
-        cond_ok = timer_bound[branch[b].index[0]] && (branch[b].index < CondW'(NUM_TIMERS)) ?
-            timer_timeout[branch[b].index[0]] : '0;
-        default: cond_ok = '0;
-      endcase
-      take[b] = branch[b].enable ? (window_ok & cond_ok) : '0;
+      window_ok = {SPC{select[b].no_window}};
+      for (int t = 0; t < NUM_TIMERS; t++) begin
+        window_ok = window_ok | (timer_within[t] & {SPC{select[b].window_in[t] && timer_bound[t]}})
+            | (timer_after[t] & {SPC{select[b].window_after[t] && timer_bound[t]}});
+      end
+      cond_ok = '0;
+      for (int c = 0; c < NUM_CONDITIONS; c++) begin
+        cond_ok = cond_ok | (fire_pad[c] & {SPC{select[b].cond[c]}});
+      end
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        cond_ok = cond_ok | (count_hit[k] & {SPC{select[b].counter[k] && count_bound[k]}});
+      end
+      for (int t = 0; t < NUM_TIMERS; t++) begin
+        cond_ok = cond_ok | (timer_timeout[t] & {SPC{select[b].timeout[t] && timer_bound[t]}});
+      end
+      take[b] = window_ok & cond_ok;
     end
   end
 
