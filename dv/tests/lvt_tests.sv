@@ -43,6 +43,7 @@ package lvt_tests_pkg;
   typedef class lvt_proto_tests;
   typedef class lvt_bist_tests;
   typedef class lvt_cover_tests;
+  typedef class lvt_probe_tests;
 
   class lvt_tests;
     lvt_env env;
@@ -1038,7 +1039,7 @@ package lvt_tests_pkg;
 
     // DISPATCH
     task run(string name);
-      if (lvt_bist_tests::owns(name)) begin
+      if (lvt_bist_tests::owns(name) || lvt_probe_tests::needs_bist(name)) begin
         lvt_bist_env bist_env;
         bist_env = new(env.vif, build, env.max_clocks);
         env = bist_env;
@@ -1074,6 +1075,11 @@ package lvt_tests_pkg;
             cover_tests = new(this);
             cover_tests.run(name, found);
           end
+          if (!found) begin
+            lvt_probe_tests probe;
+            probe = new(this);
+            probe.run(name, found);
+          end
           if (!found && lvt_bist_tests::owns(name)) begin
             lvt_bist_tests bist;
             bist = new(this);
@@ -1093,4 +1099,5 @@ package lvt_tests_pkg;
   `include "lvt_tests_proto.sv"
   `include "lvt_tests_bist.sv"
   `include "lvt_tests_cover.sv"
+  `include "lvt_tests_probe.sv"
 endpackage
