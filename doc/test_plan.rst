@@ -237,6 +237,59 @@ count per protocol on a ``METRIC`` line. Each slot gets only as many frames
 per configuration as fit in 10,000 clocks, so most frames come from short
 periods.
 
+Corner probes
+~~~~~~~~~~~~~
+
+These tests aim at corners that fall between the tests above. They run in
+both builds, check every record against the model like the others, and fail
+when the corner they aim at was never reached.
+
+=================  =====================================================================
+Test               What it does
+=================  =====================================================================
+commit_burst       bursts of two to five ARM writes, some around a comparator or holdoff
+                   write, while words of the epoch before the burst are still in the
+                   pipeline, with and without bubble bursts. Half the bursts start so that
+                   the first ARM completes in the clock before a record, in its clock or in
+                   the clock after it
+snapshot_race      LAST_TS_LO, LAST_TS_HI, LAST_INFO, REARM_TS_LO and REARM_TS_HI read back
+                   to back while two slots trigger with the shortest holdoff. Every
+                   snapshot must be one whole record or re-arm, driven from two clocks
+                   before the LO read to one clock after it
+snapshot_stage     the same reads, where every snapshot must also be the record or re-arm
+                   that the sequencer output stage holds in the clock of the LO read, as
+                   for STATUS (in ``tests_known.list``, see the README)
+overrun_edge       SPI slots on shared clock channels, deciding on opposite edges, and a
+                   pulse qualifier put 3 to 6 events of one condition into one word, which
+                   advance a ring of states. ERROR.OVERRUN is read and cleared after every
+                   such word, and a trigger at the end of the frame reports the state
+                   reached (see below)
+bist_traffic       a SLOT or TREE session started while the engine is armed under traffic,
+                   with a record due after START, then ARM again with the frames still on
+                   the lines, so the first word after the session follows the last word
+                   accepted before it
+reset_record       reset asserted in the clock of a record, or one or two clocks before it
+                   is due, then TRIG_COUNT, LAST_*, REARM_* and STATUS must read 0 and a new
+                   run is checked
+=================  =====================================================================
+
+``overrun_edge`` runs six kinds of configuration, 24 frames each:
+
+- time holdoff of SPC samples, so every test word starts in state 0;
+- a time holdoff that re-arms at position 0 of the next test word, where an
+  event may fall on the re-arm sample;
+- the same at position 1, with an event in holdoff at position 0;
+- a timer bound to the state that four steps reach, whose timeout triggers,
+  so the timestamp of its record shows where that state was last entered
+  (the next word after a word over 4 branches);
+- event holdoff of 1 and of 2 events of the advancing condition, which ends
+  inside the test word.
+
+For each frame the test also works out the branches, the overrun, the state
+reached and the expected record timestamps from the rules of the
+specification (Steps per word, Trigger and holdoff), and compares them with
+the design as well as the model.
+
 ``dv/tests/tests_known.list`` holds the tests that fail, each with a line
 that gives the reason, and the README lists them as known issues. It runs
 with ``make -f dv/dv.mk run-list LIST=dv/tests/tests_known.list``.

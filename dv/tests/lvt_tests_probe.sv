@@ -28,11 +28,18 @@
     // bubble bursts, so an epoch can end before any of its words is accepted.
     task commit_burst();
       lvt_config configuration;
+      lvt_apb_req last_arm;
       int unsigned bursts[4];
+      int unsigned placed[4];
       int unsigned shape;
       int unsigned count;
+      int unsigned offset;
+      int unsigned spanned;
+      longint unsigned limit;
+      longint unsigned latest_due;
       longint unsigned dropped;
       dropped = env.scoreboard.dropped;
+      spanned = 0;
       for (int unsigned index = 0; index < base.plusarg("CONFIGS", 4); index++) begin
         configuration = base.new_config(base.alternate(index), 0);
         configuration.finish();
@@ -50,14 +57,34 @@
         env.start_traffic(configuration, base.plusarg("FRAMES", 150), 1);
         while (!env.traffic_done()) begin
           env.run_clocks(pick(8, 300));
+
+          // Half the bursts are placed so that the first ARM completes in the
+          // clock before a record, in its clock or in the clock after it, or
+          // so that the record falls due after the last ARM of the burst
+          if (chance(50)) begin
+            offset = chance(60) ? pick(1, 3) : pick(5, 12);
+            limit  = env.clock + 5000;
+            while (env.clock < limit && !env.traffic_done()) begin
+              if (record_due(offset, offset)) break;
+              env.tick();
+            end
+            if (record_due(offset, offset) && offset <= 3) placed[offset]++;
+          end
+          latest_due = 0;
+          foreach (env.scoreboard.pending[i]) begin
+            if (env.scoreboard.pending[i].due > latest_due)
+              latest_due = env.scoreboard.pending[i].due;
+          end
           shape = pick(0, 3);
           case (shape)
             0: begin
-              repeat (2) void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
+              void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
+              last_arm = env.post(1, AddrCtrl, CtrlArm, 4'hF);
             end
             1: begin
               count = pick(3, 5);
-              repeat (count) void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
+              repeat (count - 1) void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
+              last_arm = env.post(1, AddrCtrl, CtrlArm, 4'hF);
             end
             2: begin
               void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
@@ -65,17 +92,18 @@
               void'(env.post(
                   1, cmp_addr(0, 3, CmpB), chance(50) ? 32'h0 : 32'h1 << pick(0, 3), 4'hF
               ));
-              void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
+              last_arm = env.post(1, AddrCtrl, CtrlArm, 4'hF);
             end
             default: begin
               void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
               void'(env.post(1, AddrHoldoffLenLo, pick(build.spc, 300), 4'hF));
               void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
-              void'(env.post(1, AddrCtrl, CtrlArm, 4'hF));
+              last_arm = env.post(1, AddrCtrl, CtrlArm, 4'hF);
             end
           endcase
           void'(env.post(0, AddrStatus, 0, 0));
           env.wait_apb();
+          if (latest_due > last_arm.clock) spanned++;
           bursts[shape]++;
         end
         env.run_traffic();
@@ -83,8 +111,11 @@
       $display(
           "commit bursts: %0d of 2 ARMs, %0d of 3 to 5, %0d around a comparator write, %0d around a holdoff write; %0d records dropped by flushes",
           bursts[0], bursts[1], bursts[2], bursts[3], env.scoreboard.dropped - dropped);
-      if (env.scoreboard.dropped == dropped)
-        env.error("no record was in flight at a commit, so the burst corner was not reached");
+      $display(
+          "first ARM one clock before, in and after the clock of a record: %0d, %0d, %0d; %0d bursts ended before a record of the epoch before them was due",
+          placed[1], placed[2], placed[3], spanned);
+      if (spanned == 0 || placed[1] == 0 || placed[2] == 0 || placed[3] == 0)
+        env.error("the commit burst corners were not all reached");
     endtask
 
     // SNAPSHOT READS AGAINST LIVE TRIGGERS
@@ -93,6 +124,8 @@
     // read back to back, so many LAST_TS_LO and REARM_TS_LO reads fall in
     // the clock of a trigger or a re-arm. Each snapshot must be one whole
     // record (or re-arm) that the port has driven around the read.
+    // snapshot_stage runs the same reads and also fails on every snapshot
+    // that differs from the output-stage rule of stage_check.
     typedef struct {
       longint unsigned ts;
       longint unsigned due;  // first clock of the sequencer output stage for its word
@@ -168,7 +201,56 @@
       return 0;
     endfunction
 
-    task snapshot_race();
+    // The live words follow the sequencer output stage, which holds a
+    // record's word one clock before trigger_o. A read in clock `at` must
+    // therefore show the last record driven up to clock at + 1, and the last
+    // re-arm whose word reached the output stage by clock at.
+    int unsigned stage_misses[string];
+
+    function void stage_check(longint unsigned at, bit [31:0] low, bit [31:0] info,
+                              bit [31:0] rearm_low, bit [31:0] rearm_high,
+                              longint unsigned rearm_at);
+      string key;
+      for (int i = env.acq.entries.size() - 1; i >= 0; i--) begin
+        if (env.acq.entries[i].clock > at + 1) continue;
+        if (low != env.acq.entries[i].record.timestamp[31:0] || info != info_of(
+                env.acq.entries[i].record
+            )) begin
+          key = $sformatf(
+              "LAST_* with trigger_o %0d clocks after the read",
+              longint'(env.acq.entries[i].clock) - longint'(at)
+          );
+          if (!stage_misses.exists(key)) begin
+            stage_misses[key] = 0;
+            $display(
+                "clock %0d: LAST_TS_LO 0x%08h LAST_INFO 0x%08h, the record driven in clock %0d has ts %0d info 0x%08h",
+                at, low, info, env.acq.entries[i].clock, env.acq.entries[i].record.timestamp,
+                info_of(env.acq.entries[i].record));
+          end
+          stage_misses[key]++;
+        end
+        break;
+      end
+      for (int i = rearm_notes.size() - 1; i >= 0; i--) begin
+        if (rearm_notes[i].due > rearm_at) continue;
+        if (!rearm_high[31] || rearm_low != rearm_notes[i].ts[31:0]) begin
+          key = $sformatf(
+              "REARM_* with the output stage %0d clocks after the read",
+              longint'(rearm_notes[i].due) - longint'(rearm_at)
+          );
+          if (!stage_misses.exists(key)) begin
+            stage_misses[key] = 0;
+            $display(
+                "clock %0d: REARM_TS_LO 0x%08h REARM_TS_HI 0x%08h, the re-arm at ts %0d is at the output stage from clock %0d",
+                rearm_at, rearm_low, rearm_high, rearm_notes[i].ts, rearm_notes[i].due);
+          end
+          stage_misses[key]++;
+        end
+        break;
+      end
+    endfunction
+
+    task snapshot_race(bit strict);
       lvt_config configuration;
       lvt_apb_req request[5];
       bit [11:0] addrs[5] = '{
@@ -228,6 +310,8 @@
                       torn ? "parts of different records" : "no record driven around the read"
                       ));
           end
+          stage_check(request[0].clock, request[0].rdata, request[2].rdata, request[3].rdata,
+                      request[4].rdata, request[3].clock);
           if (!rearm_snapshot_ok(request[3].clock, request[3].rdata, request[4].rdata)) begin
             env.error($sformatf(
                       "REARM_* snapshot taken in clock %0d: 0x%08h 0x%08h, last re-arm ts %0d due in clock %0d",
@@ -246,6 +330,16 @@
           reads, near_trigger, near_rearm);
       if (near_trigger == 0 || near_rearm == 0)
         env.error("no snapshot read met a trigger or a re-arm");
+      foreach (stage_misses[key]) begin
+        if (strict) begin
+          env.error($sformatf(
+                    "%0d snapshots of %s differ from the output-stage rule", stage_misses[key], key
+                    ));
+        end else begin
+          $display("note: %0d snapshots of %s differ from the output-stage rule",
+                   stage_misses[key], key);
+        end
+      end
     endtask
 
     // FOUR AND FIVE TAKEN BRANCHES IN ONE WORD
@@ -253,10 +347,24 @@
     // rising edge and the other on the falling edge, so their decisions land
     // on neighbouring samples. A decision is an event of condition 0 when its
     // data bit is 0, and a high pulse on a spare channel adds a qualifier
-    // event at a free position. Every such event advances the state ring. The
-    // low pulse of the select line ends each frame and triggers through
-    // qualifier 1, and the record shows the state that the test word reached.
-    function lvt_config overrun_config(longint unsigned holdoff);
+    // event at a free position. Every such event advances a ring of states
+    // 0, 1, 2 and on, which wraps to state 1. The low pulse of the select
+    // line ends each frame and triggers through qualifier 1, and the record
+    // shows the state that the test word reached.
+    //
+    // Kind 0 re-arms a word after each trigger. Kinds 1 and 2 re-arm at
+    // position 0 or 1 of the next test word, so the re-arm is one of its
+    // branches. Kind 3 adds a timer bound to the state that four steps reach,
+    // whose timeout triggers, so its record shows where that state was
+    // entered. Kinds 4 and 5 end an event holdoff of 1 or 2 events inside the
+    // test word.
+    function int unsigned ring_state(int unsigned advances);
+      if (advances == 0) return 0;
+      return 1 + (advances - 1) % (build.num_states - 1);
+    endfunction
+
+    function lvt_config overrun_config(int unsigned kind, longint unsigned holdoff,
+                                       int unsigned timer_length);
       lvt_config configuration;
       lvt_slot_setup setup;
       configuration = base.new_config(PROTO_SPI, 0);
@@ -334,11 +442,29 @@
         configuration.branch[st][1].index  = 0;
         configuration.branch[st][1].window = WIN_NONE;
         configuration.branch[st][1].action = ACT_ADVANCE;
-        configuration.branch[st][1].target = StateW'((st + 1) % build.num_states);
+        configuration.branch[st][1].target = StateW'(ring_state(st + 1));
       end
+
+      // Kind 3: timer 0 starts when four steps enter their state
+      for (int unsigned t = 0; t < MaxTimers; t++) begin
+        configuration.timer_state[t]  = build.num_states - 1;
+        configuration.timer_length[t] = build.spc;
+      end
+      if (kind == 3) begin
+        configuration.timer_state[0] = ring_state(SeqSteps);
+        configuration.timer_length[0] = timer_length;
+        configuration.branch[ring_state(SeqSteps)][2].enable = 1;
+        configuration.branch[ring_state(SeqSteps)][2].kind = BR_TIMEOUT;
+        configuration.branch[ring_state(SeqSteps)][2].index = 0;
+        configuration.branch[ring_state(SeqSteps)][2].window = WIN_NONE;
+        configuration.branch[ring_state(SeqSteps)][2].action = ACT_TRIGGER;
+      end
+
       configuration.num_states_used = build.num_states;
       configuration.single_shot = 0;
-      configuration.holdoff_by_events = 0;
+      configuration.holdoff_by_events = kind >= 4;
+      configuration.holdoff_cond = 0;
+      configuration.holdoff_events = (kind >= 4) ? kind - 3 : 1;
       configuration.holdoff_length_lo = holdoff[31:0];
       configuration.holdoff_length_hi = 32'(holdoff[39:32]);
       configuration.bubble_percent = 0;
@@ -346,17 +472,14 @@
     endfunction
 
     // Schedules one frame whose first decision is sample a, the first sample
-    // of the test word. The word takes `want` branches (re-arm included) when
-    // the slots and the free positions allow it. Returns the branches that
-    // the word takes by the rules of the specification, how many of them its
-    // events ask for, and the state that the probe trigger must report.
-    function void overrun_trial(longint unsigned a, bit rearm, int unsigned rearm_position,
-                                int unsigned want, output int unsigned asked,
-                                output int unsigned state);
+    // of the test word. `count` events are placed at positions from `first`
+    // on, and `early` adds one at position 0 when `first` is above it.
+    // Returns the event positions, the early one left out.
+    function void overrun_trial(longint unsigned a, int unsigned first, int unsigned count,
+                                bit early, longint unsigned frame_end,
+                                output int unsigned positions[$]);
       int unsigned spc;
       int unsigned slots;
-      int unsigned need;
-      int unsigned advances;
       int unsigned pulse_position;
       int unsigned candidates[$];
       int unsigned free_positions[$];
@@ -373,25 +496,19 @@
         end
       end
       for (int unsigned p = 1; p < spc; p++) begin
-        if (!decision_position.exists(p) && p >= rearm_position) free_positions.push_back(p);
+        if (!decision_position.exists(p) && p >= first) free_positions.push_back(p);
       end
       foreach (decision_position[p]) begin
-        if (p >= rearm_position) candidates.push_back(p);
+        if (p >= first) candidates.push_back(p);
       end
       pulse_position = free_positions[pick(0, free_positions.size()-1)];
       candidates.push_back(pulse_position);
       candidates.shuffle();
-
-      need = (want > rearm) ? want - rearm : 0;
-      if (need > candidates.size()) need = candidates.size();
-      for (int unsigned i = 0; i < need; i++) chosen[candidates[i]] = 1;
-
-      // Events in holdoff before the re-arm sample are not evaluated
-      if (rearm && rearm_position > 0 && chance(50)) chosen[0] = 1;
-
-      asked = need + rearm;
-      advances = (need < SeqSteps - rearm) ? need : SeqSteps - rearm;
-      state = advances % build.num_states;
+      if (count > candidates.size()) count = candidates.size();
+      for (int unsigned i = 0; i < count; i++) chosen[candidates[i]] = 1;
+      positions.delete();
+      foreach (chosen[p]) positions.push_back(p);
+      if (early && first > 0) chosen[0] = 1;
 
       ok = 1;
       ok &= env.stim.put(select_channel, a - 2 * spc, 1'b0);
@@ -412,25 +529,44 @@
         ok &= env.stim.put(pulse_channel, a + pulse_position - 1, 1'b1);
         ok &= env.stim.put(pulse_channel, a + pulse_position, 1'b0);
       end
-      ok &= env.stim.put(select_channel, a + 26, 1'b1);
+      ok &= env.stim.put(select_channel, frame_end, 1'b1);
       if (!ok)
         env.error($sformatf("overrun probe: changes of the frame at sample %0d out of order", a));
+    endfunction
+
+    // Model timestamp of a stimulus sample: every word since reset is accepted
+    function longint unsigned model_time(longint unsigned at);
+      longint unsigned loaded;
+      loaded = env.stim.now - (env.driver.holding ? build.spc : 0);
+      return at - (loaded - env.scoreboard.words * build.spc);
     endfunction
 
     task overrun_edge();
       lvt_config configuration;
       longint unsigned a;
+      longint unsigned frame_end;
       longint unsigned holdoff;
       longint unsigned captured;
+      longint unsigned entry;
+      longint unsigned timeout_ts;
+      longint unsigned end_ts;
+      int unsigned positions[$];
       int unsigned spacing;
-      int unsigned rearm_position;
+      int unsigned timer_length;
+      int unsigned first;
       int unsigned want;
-      int unsigned asked;
+      int unsigned count;
+      int unsigned counted;  // events that end the event holdoff
+      int unsigned advances;
+      int unsigned steps;
       int unsigned state;
       int unsigned taken[7];
       int unsigned overruns;
+      int unsigned timer_records;
       int unsigned trials;
       bit rearm;
+      bit overrun;
+      bit timer_due;
       bit [31:0] data;
       record_t record;
       int unsigned pattern[6] = '{4, 5, 4, 5, 3, 6};
@@ -441,16 +577,15 @@
       select_channel = data_channel + 1;
       pulse_channel = select_channel + 1;
       spacing = 32;
+      timer_length = 2 * build.spc + 3;
       overruns = 0;
+      timer_records = 0;
       trials = base.plusarg("TRIALS", 24);
 
-      // Kind 0 re-arms a word after each trigger. Kinds 1 and 2 re-arm at
-      // position 0 or 1 of the next test word, so the re-arm is one of its
-      // branches.
-      for (int unsigned kind = 0; kind < 3; kind++) begin
-        rearm_position = (kind == 2) ? 1 : 0;
-        holdoff = (kind == 0) ? build.spc : spacing * build.spc + rearm_position - 26;
-        configuration = overrun_config(holdoff);
+      for (int unsigned kind = 0; kind < 6; kind++) begin
+        first = (kind == 2) ? 1 : 0;
+        holdoff = (kind == 1 || kind == 2) ? spacing * build.spc + first - 26 : build.spc;
+        configuration = overrun_config(kind, holdoff, timer_length);
         env.drain();
         void'(env.stim.put(clock_a, env.stim.now, 1'b0));
         if (build.num_slots > 2) void'(env.stim.put(clock_b, env.stim.now, 1'b0));
@@ -464,21 +599,40 @@
         env.apb.idle_percent = 0;
         a = (env.stim.now / build.spc + 4) * build.spc;
         for (int unsigned trial = 0; trial < trials; trial++) begin
-          rearm = kind != 0 && trial > 0;
-          want  = pattern[trial%6];
-          overrun_trial(a, rearm, rearm_position, want, asked, state);
-          taken[(asked>6)?6 : asked]++;
+          want = pattern[trial%6];
+          rearm = kind != 0 && kind != 3 && trial > 0;
+          counted = (kind >= 4 && rearm) ? kind - 3 : 0;
+          count = (kind >= 4 && rearm) ? counted + want - 1 : (rearm ? want - 1 : want);
+          frame_end = a + 26 + ((kind == 3) ? 4 * build.spc : 0);
+          overrun_trial(a, (kind == 2 && rearm) ? first : 0, count, kind == 2 && rearm, frame_end,
+                        positions);
+
+          // Branches of the test word by the rules of the specification
+          count = positions.size();
+          if (counted > count) counted = count;
+          steps = rearm ? 1 + count - counted : count;
+          overrun = steps > SeqSteps;
+          advances = count - counted;
+          if (advances > SeqSteps - rearm) advances = SeqSteps - rearm;
+          state = ring_state(advances);
+          if (overrun) entry = a + build.spc;
+          else if (advances > 0) entry = a + positions[counted+advances-1] + 1;
+          else entry = a;
+          timer_due = kind == 3 && advances > 0 && state == ring_state(SeqSteps);
+          timeout_ts = model_time(entry + timer_length);
+          end_ts = model_time(frame_end);
+          taken[(steps<6)?steps : 6]++;
           captured = env.acq.captured;
 
           // Overrun of the test word, read once the word has left the sequencer
           while (env.stim.now < a + 16 * build.spc) env.tick();
           env.read(AddrError, data);
-          if (data[1] != env.scoreboard.model.overrun_seen() || data[1] != (asked > SeqSteps)) begin
+          if (data[1] != env.scoreboard.model.overrun_seen() || data[1] != overrun) begin
             env.error($sformatf(
                       "kind %0d trial %0d, %0d branches in the test word: ERROR.OVERRUN %0d, model %0d",
                       kind,
                       trial,
-                      asked,
+                      steps,
                       data[1],
                       env.scoreboard.model.overrun_seen()
                       ));
@@ -489,36 +643,62 @@
             env.scoreboard.model.clear_errors(2'b10);
           end
 
-          // The probe trigger reports the state reached
+          // The timer record shows where the state was entered, and the
+          // select trigger shows the state reached
           while (env.stim.now < a + 24 * build.spc) env.tick();
-          if (env.acq.captured != captured + 1) begin
+          if (env.acq.captured != captured + 1 + timer_due) begin
             env.error($sformatf(
-                      "kind %0d trial %0d: %0d records from one probe frame",
+                      "kind %0d trial %0d: %0d records from one probe frame, %0d expected",
                       kind,
                       trial,
-                      env.acq.captured - captured
+                      env.acq.captured - captured,
+                      1 + timer_due
                       ));
-          end else begin
-            record = env.acq.entries[$].record;
-            if (record.state != state || record.source != SrcQual0 + 1) begin
+            a += spacing * build.spc;
+            continue;
+          end
+          if (timer_due) begin
+            record = env.acq.entries[$-1].record;
+            timer_records++;
+            if (record.state != state || record.source != SrcTimer0 ||
+                record.timestamp != timeout_ts) begin
               env.error($sformatf(
-                        "kind %0d trial %0d, %0d branches asked: record state %0d source %0d, the rules give state %0d source %0d",
+                        "kind %0d trial %0d, %0d branches: timer record ts %0d state %0d source %0d, the rules give ts %0d state %0d source %0d",
                         kind,
                         trial,
-                        asked,
+                        steps,
+                        record.timestamp,
                         record.state,
                         record.source,
+                        timeout_ts,
                         state,
-                        SrcQual0 + 1
+                        SrcTimer0
                         ));
             end
+            state = 0;
+          end
+          record = env.acq.entries[$].record;
+          if (record.state != state || record.source != SrcQual0 + 1 ||
+              record.timestamp != end_ts) begin
+            env.error($sformatf(
+                      "kind %0d trial %0d, %0d branches: record ts %0d state %0d source %0d, the rules give ts %0d state %0d source %0d",
+                      kind,
+                      trial,
+                      steps,
+                      record.timestamp,
+                      record.state,
+                      record.source,
+                      end_ts,
+                      state,
+                      SrcQual0 + 1
+                      ));
           end
           a += spacing * build.spc;
         end
       end
       $display(
-          "overrun probe: test words with 3/4/5/6 branches: %0d/%0d/%0d/%0d, %0d overruns read",
-          taken[3], taken[4], taken[5], taken[6], overruns);
+          "overrun probe: test words with 3/4/5/6 branches: %0d/%0d/%0d/%0d, %0d overruns read, %0d timer records",
+          taken[3], taken[4], taken[5], taken[6], overruns, timer_records);
       if (taken[4] == 0 || taken[5] == 0) env.error("no test word with exactly 4 or 5 branches");
     endtask
 
@@ -637,7 +817,8 @@
       found = 1;
       case (name)
         "commit_burst": commit_burst();
-        "snapshot_race": snapshot_race();
+        "snapshot_race": snapshot_race(0);
+        "snapshot_stage": snapshot_race(1);
         "overrun_edge": overrun_edge();
         "bist_traffic": bist_traffic();
         "reset_record": reset_record();

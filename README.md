@@ -223,6 +223,13 @@ built yet, with its reason.
   than SPC samples.
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
   exactly 2^24 run in the bitrec unit test and in `make test-long`.
+- `snapshot_stage` fails in both builds. `LAST_TS_LO` and `REARM_TS_LO`
+  take a new record or re-arm one clock after the sequencer output stage
+  from which `STATUS` shows it (`LAST_TS_LO` in the clock of `trigger_o`),
+  so a read in the clock of the output stage returns the previous one. The specification says that the live
+  words follow the output stage but gives the exact clock for `STATUS`
+  only. Either the design or the specification must change. Every snapshot
+  is still one whole record (`snapshot_race` passes).
 - sigrok-cli's can decoder checks neither CRC nor stuffing, so CAN CRC and
   stuff errors are compared with the generated stream only.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
