@@ -18,7 +18,7 @@
     endfunction
 
     static function bit needs_bist(string name);
-      return name == "bist_traffic";
+      return name inside {"bist_traffic", "bist_start_record"};
     endfunction
 
     // COMMITS IN QUICK SUCCESSION
@@ -706,7 +706,9 @@
     // The engine is armed with frames on the lines, and START lands while a
     // record is in flight. Once the session is done the engine is armed again
     // with the same frames still running, so the first word after the session
-    // follows the last word accepted before it.
+    // follows the last word accepted before it. bist_traffic places the
+    // record two to eight clocks after the START write, and bist_start_record
+    // in the clock right after it.
     // A record of the model falls due between `from` and `to` clocks from now
     function bit record_due(int unsigned from, int unsigned to);
       if (env.scoreboard.pending.size() == 0) return 0;
@@ -714,7 +716,7 @@
           env.scoreboard.pending[0].due <= env.clock + to;
     endfunction
 
-    task bist_traffic();
+    task bist_traffic(bit exact);
       lvt_bist_env bist_env;
       lvt_config configuration;
       longint unsigned limit;
@@ -736,7 +738,7 @@
 
         // START completes two clocks after it is posted
         limit = env.clock + 20000;
-        while (env.clock < limit && !record_due(3, 10)) env.tick();
+        while (env.clock < limit && !record_due(exact ? 3 : 4, exact ? 3 : 10)) env.tick();
         dropped = env.scoreboard.dropped;
         bist_env.start();
         if (env.scoreboard.dropped != dropped) in_flight++;
@@ -820,7 +822,8 @@
         "snapshot_race": snapshot_race(0);
         "snapshot_stage": snapshot_race(1);
         "overrun_edge": overrun_edge();
-        "bist_traffic": bist_traffic();
+        "bist_traffic": bist_traffic(0);
+        "bist_start_record": bist_traffic(1);
         "reset_record": reset_record();
         default: found = 0;
       endcase

@@ -223,6 +223,10 @@ built yet, with its reason.
   than SPC samples.
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
   exactly 2^24 run in the bitrec unit test and in `make test-long`.
+- `bist_start_record` fails in both builds. A record due in the clock
+  right after the `BIST_CTRL.START` write still leaves on `trigger_o` and
+  `record_o` during the session, although the session's commit must drop
+  every word in flight. This is a bug of the design.
 - `snapshot_stage` fails in both builds. `LAST_TS_LO` and `REARM_TS_LO`
   take a new record or re-arm one clock after the sequencer output stage
   from which `STATUS` shows it (`LAST_TS_LO` in the clock of `trigger_o`),
