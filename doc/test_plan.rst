@@ -293,25 +293,25 @@ specification (Steps per word, Trigger and holdoff), and compares them with
 the design as well as the model.
 
 We ran each probe once per build on its seed from the lists, through
-``make -f dv/dv.mk run-list`` with one job. Every record matched the model in
-every run, apart from ``bist_start_record``, and only ``snapshot_stage`` and
+``make -f dv/dv.mk run-list`` with one job. Every record matched the model
+except in ``bist_start_record``, and only ``snapshot_stage`` and
 ``bist_start_record`` failed.
 
-==============  ========================================  ========================================
-Test            Large                                     Small
-==============  ========================================  ========================================
-commit_burst    pass, 521 bursts, 147 placed, 64 ending   pass, 534 bursts, 166 placed, 42 ending
-                before an older record was due            before an older record was due
-snapshot_race   pass, 13,960 snapshots                    pass, 25,688 snapshots
-snapshot_stage  fail, 201 LAST and 169 REARM reads one    fail, 125 LAST and 129 REARM reads one
-                clock early show the previous value       clock early show the previous value
-overrun_edge    pass, 24/48/48/24 words of 3/4/5/6        pass, 24/60/56/4 words of 3/4/5/6
-                branches, 72 overruns, 20 timer records   branches, 60 overruns, 20 timer records
-bist_traffic    pass, 4 sessions, each dropping a record  pass, 4 sessions, each dropping a record
-bist_start_rec  LARGE_RESULT                              fail, the record due in the clock after
-                                                          START leaves in all 4 sessions
-reset_record    pass, 9 resets                            pass, 9 resets
-==============  ========================================  ========================================
+=================  ========================================  ========================================
+Test               Large                                     Small
+=================  ========================================  ========================================
+commit_burst       pass, 521 bursts, 147 placed, 64 ending   pass, 534 bursts, 166 placed, 42 ending
+                   before an older record was due            before an older record was due
+snapshot_race      pass, 13,960 snapshots                    pass, 25,688 snapshots
+snapshot_stage     fail, 201 LAST and 169 REARM reads one    fail, 125 LAST and 129 REARM reads one
+                   clock early show the previous value       clock early show the previous value
+overrun_edge       pass, 24/48/48/24 words of 3/4/5/6        pass, 24/60/56/4 words of 3/4/5/6
+                   branches, 72 overruns, 20 timer records   branches, 60 overruns, 20 timer records
+bist_traffic       pass, 4 sessions, each dropping a record  pass, 4 sessions, each dropping a record
+bist_start_record  fail, the record due in the clock after   fail, the record due in the clock after
+                   START leaves in all 4 sessions            START leaves in all 4 sessions
+reset_record       pass, 9 resets                            pass, 9 resets
+=================  ========================================  ========================================
 
 ``dv/tests/tests_known.list`` holds the tests that fail, each with a line
 that gives the reason, and the README lists them as known issues. It runs
