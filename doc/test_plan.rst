@@ -256,9 +256,9 @@ snapshot_race      LAST_TS_LO, LAST_TS_HI, LAST_INFO, REARM_TS_LO and REARM_TS_H
                    to back while two slots trigger with the shortest holdoff. Every
                    snapshot must be one whole record or re-arm, driven from two clocks
                    before the LO read to one clock after it
-snapshot_stage     the same reads, where every snapshot must also be the record or re-arm
-                   that the sequencer output stage holds in the clock of the LO read, as
-                   for STATUS (in ``tests_known.list``, see the README)
+snapshot_stage     the same reads, where every snapshot must also be exactly the record or
+                   re-arm that the specification gives for the clock of the LO read (the
+                   live words change from clock ``u + 11``, the clock of ``trigger_o``)
 overrun_edge       SPI slots on shared clock channels, deciding on opposite edges, and a
                    pulse qualifier put 3 to 6 events of one condition into one word, which
                    advance a ring of states. ERROR.OVERRUN is read and cleared after every
@@ -294,8 +294,11 @@ the design as well as the model.
 
 We ran each probe once per build on its seed from the lists, through
 ``make -f dv/dv.mk run-list`` with one job. Every record matched the model
-except in ``bist_start_record``, and only ``snapshot_stage`` and
-``bist_start_record`` failed.
+except in ``bist_start_record``, which fails. ``snapshot_stage`` first took
+the live words from the output stage (``u + 10``), as for ``STATUS``, and
+failed in both builds because the design changes them one clock later. The
+specification now gives that clock (``u + 11``). Against it the small build
+passes, and the large build has not been run again.
 
 =================  ========================================  ========================================
 Test               Large                                     Small
@@ -303,8 +306,7 @@ Test               Large                                     Small
 commit_burst       pass, 521 bursts, 147 placed, 64 ending   pass, 534 bursts, 166 placed, 42 ending
                    before an older record was due            before an older record was due
 snapshot_race      pass, 13,960 snapshots                    pass, 25,688 snapshots
-snapshot_stage     fail, 201 LAST and 169 REARM reads one    fail, 125 LAST and 129 REARM reads one
-                   clock early show the previous value       clock early show the previous value
+snapshot_stage     not run with the ``u + 11`` rule          pass, 25,688 snapshots
 overrun_edge       pass, 24/48/48/24 words of 3/4/5/6        pass, 24/60/56/4 words of 3/4/5/6
                    branches, 72 overruns, 20 timer records   branches, 60 overruns, 20 timer records
 bist_traffic       pass, 4 sessions, each dropping a record  pass, 4 sessions, each dropping a record

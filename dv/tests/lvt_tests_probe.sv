@@ -125,7 +125,7 @@
     // the clock of a trigger or a re-arm. Each snapshot must be one whole
     // record (or re-arm) that the port has driven around the read.
     // snapshot_stage runs the same reads and also fails on every snapshot
-    // that differs from the output-stage rule of stage_check.
+    // that differs from the live-word rule of stage_check.
     typedef struct {
       longint unsigned ts;
       longint unsigned due;  // first clock of the sequencer output stage for its word
@@ -201,10 +201,11 @@
       return 0;
     endfunction
 
-    // The live words follow the sequencer output stage, which holds a
-    // record's word one clock before trigger_o. A read in clock `at` must
-    // therefore show the last record driven up to clock at + 1, and the last
-    // re-arm whose word reached the output stage by clock at.
+    // The live words of a record or re-arm change one clock after the
+    // sequencer output stage holds its word, in the clock of trigger_o. A
+    // read in clock `at` must therefore show the last record driven up to
+    // clock at, and the last re-arm whose word reached the output stage by
+    // clock at - 1.
     int unsigned stage_misses[string];
 
     function void stage_check(longint unsigned at, bit [31:0] low, bit [31:0] info,
@@ -212,7 +213,7 @@
                               longint unsigned rearm_at);
       string key;
       for (int i = env.acq.entries.size() - 1; i >= 0; i--) begin
-        if (env.acq.entries[i].clock > at + 1) continue;
+        if (env.acq.entries[i].clock > at) continue;
         if (low != env.acq.entries[i].record.timestamp[31:0] || info != info_of(
                 env.acq.entries[i].record
             )) begin
@@ -232,7 +233,7 @@
         break;
       end
       for (int i = rearm_notes.size() - 1; i >= 0; i--) begin
-        if (rearm_notes[i].due > rearm_at) continue;
+        if (rearm_notes[i].due + 1 > rearm_at) continue;
         if (!rearm_high[31] || rearm_low != rearm_notes[i].ts[31:0]) begin
           key = $sformatf(
               "REARM_* with the output stage %0d clocks after the read",
@@ -333,11 +334,10 @@
       foreach (stage_misses[key]) begin
         if (strict) begin
           env.error($sformatf(
-                    "%0d snapshots of %s differ from the output-stage rule", stage_misses[key], key
-                    ));
+                    "%0d snapshots of %s differ from the live-word rule", stage_misses[key], key));
         end else begin
-          $display("note: %0d snapshots of %s differ from the output-stage rule",
-                   stage_misses[key], key);
+          $display("note: %0d snapshots of %s differ from the live-word rule", stage_misses[key],
+                   key);
         end
       end
     endtask

@@ -227,13 +227,9 @@ built yet, with its reason.
   right after the `BIST_CTRL.START` write still leaves on `trigger_o` and
   `record_o` during the session, although the session's commit must drop
   every word in flight. This is a bug of the design.
-- `snapshot_stage` fails in both builds. `LAST_TS_LO` and `REARM_TS_LO`
-  take a new record or re-arm one clock after the sequencer output stage
-  from which `STATUS` shows it (`LAST_TS_LO` in the clock of `trigger_o`),
-  so a read in the clock of the output stage returns the previous one. The specification says that the live
-  words follow the output stage but gives the exact clock for `STATUS`
-  only. Either the design or the specification must change. Every snapshot
-  is still one whole record (`snapshot_race` passes).
+- `snapshot_stage` of the large build has not been run against the
+  specification's clock for the live words (`u + 11`) and stays in
+  `dv/tests/tests_known.list` until it is. The small build passes.
 - sigrok-cli's can decoder checks neither CRC nor stuffing, so CAN CRC and
   stuff errors are compared with the generated stream only.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
