@@ -223,6 +223,13 @@ built yet, with its reason.
   than SPC samples.
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
   exactly 2^24 run in the bitrec unit test and in `make test-long`.
+- `bist_start_record` fails in both builds. A record due in the clock
+  right after the `BIST_CTRL.START` write still leaves on `trigger_o` and
+  `record_o` during the session, although the session's commit must drop
+  every word in flight. This is a bug of the design.
+- `snapshot_stage` of the large build has not been run against the
+  specification's clock for the live words (`u + 11`) and stays in
+  `dv/tests/tests_known.list` until it is. The small build passes.
 - sigrok-cli's can decoder checks neither CRC nor stuffing, so CAN CRC and
   stuff errors are compared with the generated stream only.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
