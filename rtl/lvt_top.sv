@@ -385,12 +385,19 @@ module lvt_top
   );
 
   // TIMESTAMP AND RECORD
+  // The session's own commit comes a clock after the START write, so a record
+  // accepted in the START clock is dropped here, as the session drops every word
+  // in flight.
+  logic stamp_commit;
+
+  assign stamp_commit = commit || bist_start;
+
   lvt_stamp #(
       .SPC(SPC)
   ) u_stamp (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .commit_i        (commit),
+      .commit_i        (stamp_commit),
       .disarm_i        (disarm),
       .epoch_i         (epoch),
       .single_shot_i   (single_shot),
