@@ -695,6 +695,12 @@ class Netlist:
             match = UNIT_NAME.search(node.name)
             if match:
                 names.add('lvt_' + match.group(2))
+        if not names:
+            # A wire from a unit port to a wrapper gate has no named cell on either
+            # end, so the unit comes from the wire's own name.
+            match = UNIT_NAME.search(self.net(line_index))
+            if match:
+                names.add('lvt_' + match.group(2))
         if len(names) == 1:
             return names.pop()
         return '+'.join(sorted(names)) if names else '?'
