@@ -87,11 +87,13 @@ case "$unit" in
 esac
 
 # BUILD
-# One compile per unit, build and parameter set, without C++ optimization
+# One compile per unit, build and parameter set, without C++ optimization. Each
+# generated file is compiled on its own, so a row finds the objects of the
+# files that its fault leaves unchanged in the compiler cache of its baseline.
 dir=build/mutant-$unit-$build$(printf '%s' "$defines" | md5sum | cut -c1-6)
 mkdir -p "$dir"
 # shellcheck disable=SC2086
-if ! verilator --binary --timing --assert -j 1 -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --binary --timing --assert -j 1 --output-groups 0 -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique $options $params $defines \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     -Irtl --top-module "$top" --Mdir "$dir/obj" -o sim $sources >"$dir/build.log" 2>&1; then
