@@ -729,14 +729,156 @@ CI time
 -------
 
 ``make ci`` ends with its wall time, the CPU seconds of all its jobs and the
-load average. Each job leaves its wall, user and system seconds in
-``build/logs/*.time``, and each top-level run in
-``build/tb-runs/*.result.time``. The jobs start longest first: the two
-top-level testbench builds and their 2,500-frame random runs, then the unit
-suites, the model, the cross-check, lint, elab and the proofs, and each
-unit's mutant rows once that unit's suite has passed. A top-level run waits
-for z3 at every ``randomize()`` call, so on a loaded machine its wall time
-can be many times its CPU time, and runs are best compared by CPU time.
+1-minute load average. Each job leaves its wall, user and system seconds in
+``build/logs/*.time``, each top-level testbench build in
+``build/tb-*/build.time``, each top-level run in
+``build/tb-runs/*.result.time`` and each mutant row and baseline in
+``build/mutants/*.time``. The jobs start longest first: the two top-level
+testbench builds and their 2,500-frame random runs, then the unit suites,
+the model, the cross-check, lint, elab and the proofs, and each unit's mutant
+rows once that unit's suite has passed.
+
+The CPU figures leave out z3. Verilator runs the solver as a separate process
+that every ``randomize()`` call queries, and the shell's timer never counts
+that process. On ``spi_random`` (large build without coverage, seed 2, 250
+frames) z3 took 5.5 s against 36.3 s of the testbench itself. With the
+coverage build of ``make ci`` that adds about 8% to the CPU time of a random
+run. A top-level run
+also waits for z3 at every call, so on a loaded machine its wall time can be
+many times its CPU time.
+
+CPU time on this machine grows with its load, because its 8 cores share
+caches and memory bandwidth. The run above, built as in ``make ci``, took 64.8 s
+and 81.2 s of CPU at a load average of about 12 and 108.6 s at about 21, so
+only figures taken side by side are compared.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+The last ``make ci`` before these changes took 4,098 s of wall time with 8
+jobs and 14,397 s of CPU, at a load average of 12 to 20. Its ``.time``
+files split the CPU as follows (user and system seconds, user only for the
+top-level runs).
+
+=======================================================  ========
+Job                                                      CPU (s)
+=======================================================  ========
+Top-level runs, 96 in both builds                        8,803
+Top-level testbench builds, large and small              710, 315
+``bitrec`` unit                                          1,081
+``seq`` unit                                             417
+``tree`` unit                                            203
+``dec``, ``regs``, ``front``, ``bist``, ``can`` units    172, 171, 128, 114, 80
+``model``, ``formal``, ``lint``, ``elab``                119, 168, 62, 78
+Mutant rows and baselines (59 jobs, 30 rows not judged)  2,251
+=======================================================  ========
+
+- The twenty 2,500-frame random runs (five protocols, two builds, two seeds)
+  take 6,229 s, 71% of the top-level CPU. ``spi_random`` large seed 2 is the
+  longest single run (570 s of CPU, 1,202 s of wall time).
+- Every top-level build verilates in about 66 s and spends the rest in the
+  C++ compiler. The large build makes about 119 MB of C++.
+- About half of the ``bitrec`` suite is the C++ compile of its testbench's
+  ``initial`` block. Verilator inlines every automatic task of
+  ``tb_bitrec`` into one coroutine of 89,000 lines, and that file alone takes
+  250 s of CPU at -O1 and 240 s at -O0 in each of the two builds. The
+  ``seq``, ``tree``, ``regs`` and ``front`` testbenches have coroutines of
+  10,000 to 21,000 lines in the same way. Verilator refuses to keep these
+  tasks apart (``-fno-inline-funcs`` stops with IMPURE, because the tasks use
+  module variables), so only a change to the testbenches can cut this.
+- A mutant row built its unit testbench from scratch, because ``-j 1`` put
+  all generated code into one C++ file, so a one-line fault changed that file
+  and missed the compiler cache.
+
+Coverage and assertion cost
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We built the large top-level testbench four ways with the flags of
+``dv/dv.mk`` (C++ at -O1, ``-j 1``) and ran ``spi_random`` seed 2 with
+``+FRAMES=250`` on each, one core each, at a load average of 11 to 14. The
+runs were made by hand, not by a make target.
+
+=====================================  ==================  ======================
+Build                                  Build CPU (s)       Run CPU (s)
+=====================================  ==================  ======================
+No coverage, no property binds         590                 30.7, 35.2, 36.4
+Property binds only                    606                 28.8, 30.1
+Line, branch and user coverage only    655                 71.6
+Coverage and binds, as in ``make ci``  667                 64.8, 81.2
+=====================================  ==================  ======================
+
+Line and branch coverage roughly doubles the run time, and the property binds
+cost nothing measurable. Most of the simulation time is the RTL's own
+evaluation (the ``_act_comb``, ``_nba_comb`` and ``_nba_sequent`` functions,
+80% of the ``perf`` samples of the coverage build), where coverage adds a
+counter to every block. Coverage stays on in every run of ``make ci``,
+because the line and branch figures need all of them.
+
+We also built the ``make ci`` testbench with the C++ at -O2. The build took
+1,344 s of CPU against 667 s at -O1, and the run took 118.6 s against 108.6 s
+for the -O1 build run straight after it, at a load average of 20 to 25. The
+C++ stays at -O1.
+
+Mutant builds
+~~~~~~~~~~~~~
+
+``dv/mutants/unit.sh`` now passes ``--output-groups 0``, so every generated
+C++ file is compiled on its own. A row then compiles only the files that its
+fault changes and takes the rest from the compiler cache that its baseline
+filled a moment before. The figures are the CPU seconds (user and system) of
+the Verilator build alone, taken by hand on copies of the tree.
+
+================  ===================  ================  ===================
+Testbench         Grouped, as before   Each file apart   Row after baseline
+================  ===================  ================  ===================
+``tree`` large    74                   102               28 (m07)
+``seq`` large     not measured         137               16 (m09), 25 (m48)
+================  ===================  ================  ===================
+
+A baseline costs about a third more, and each row saves most of its build.
+``make mutants MUTANT="m07 m08 m18" JOBS=2`` gave the same results as before
+(m07 killed, m08 and m18 line gone). Its tree baseline took 131 s of CPU
+against 107 s in the run above, and m07 took 32 s against 76 s.
+
+Measured runs
+~~~~~~~~~~~~~
+
+``make ci JOBS=8`` was started in a fresh clone at 06:16 with an empty
+compiler cache, at a load average of 14.7 that rose to 30 within ten minutes
+and stayed between 18 and 30. The jobs below had finished when this section
+was written. The top-level runs and most mutant rows had not, so the run's
+total is not given here.
+
+==================================  ================  =============  ============
+Job                                 CPU before (s)    CPU now (s)    Wall now (s)
+==================================  ================  =============  ============
+Top-level build, large              710               659            2,858
+Top-level build, small              315               309            1,754
+``bitrec`` unit                     1,081             1,055          3,488
+``seq`` unit                        417               367            2,435
+``tree`` unit                       203               189            1,354
+``dec`` unit                        172               163            1,008
+``front`` unit                      128               124            1,010
+``bist`` unit                       114               117            950
+``regs`` unit                       171               112            567
+``can`` unit                        80                28             108
+``model``                           119               91             589
+``xcheck``                          not run           61             413
+``formal``                          168               171            1,044
+``lint``, large and small           49, 12            47, 13         370, 96
+``elab``, large and small           63, 15            59, 14         445, 101
+==================================  ================  =============  ============
+
+The suites are unchanged, so their CPU figures differ only through the load
+and the compiler cache (the ``can`` and ``regs`` suites find the Verilator
+runtime objects of earlier builds). The cross-check did not run in the
+earlier ``make ci``, because sigrok-cli was missing there. Every suite in the
+table passed.
+
+A 2-core run (``taskset -c 6,7 make ci JOBS=2``) was started beside it and
+stopped after 16 minutes, because its compiles got about 10% of each of the
+two cores at that load and the run could not have ended in the time left.
+For those 16 minutes the 8-job run shared the machine with it.
 
 Planned cases
 -------------

@@ -229,7 +229,10 @@ built yet, with its reason.
   of about four seconds of samples.
 - `make ci` needs about 14,400 s of CPU with coverage on (4,098 s of wall
   time with 8 jobs on a shared, loaded machine), against the half-hour aim.
-  On a machine with 2 cores it would come near the 120-minute limit of
-  `.ci/run`, and that time has not been measured. The coverage figures are
+  Line and branch coverage doubles the CPU time of the top-level runs, which
+  are 60% of the total, and half of the bit recovery suite is the compile of
+  its testbench's inlined `initial` block (see the test plan's CI time). On a
+  machine with 2 cores it would come near the 120-minute limit of `.ci/run`
+  or pass it, and that time has not been measured. The coverage figures are
   from that run, in which the decoder unit runs failed on their own old CAN
   rule and wrote no coverage file; they pass since.
