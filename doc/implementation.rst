@@ -128,12 +128,36 @@ Synthesis of the large build
 ----------------------------
 
 ``make synth`` synthesizes and times the whole large build with
-``syn/synth.tcl`` and ``syn/sta.tcl`` (about 430,000 cells). In this round it
-ran at the lowest priority on a shared machine beside the layouts and had not
-finished after two hours. Yosys had mapped the four slots and was mapping
-``lvt_seq`` with ABC, so no timing of the whole large build is given here.
-ABC takes most of the time, about 20 minutes for each slot's bit recovery
-under that load.
+``syn/synth.tcl`` and ``syn/sta.tcl``, before placement, with no parasitics
+and an ideal clock. It took about two and a half hours at the lowest
+priority on a shared machine, most of it in ABC, and it fails its target:
+setup WNS is -0.387 ns at the slow corner (TNS -39.405 ns). Hold is met at
+both corners (0.107 ns at the fast corner), and the fast corner has 8.045 ns
+of setup slack.
+
+=============  =======  ==========  ======================  ==========
+Unit           Cells    Area (µm²)  Setup slack, slow (ns)  Failing
+=============  =======  ==========  ======================  ==========
+lvt_bitrec     204,313  2,120,248   -0.387                  198
+lvt_seq        80,234   929,175     1.460                   0
+lvt_tree       64,211   725,781     6.100                   0
+lvt_bist       24,395   400,050     6.040                   0
+lvt_regs       22,069   468,569     9.047                   0
+lvt_front      21,171   331,508     11.127                  0
+lvt_dec_async  10,332   107,899     4.831                   0
+lvt_dec_sync   5,473    55,462      8.021                   0
+lvt_fe_reg     4,248    63,746      4.076                   0
+lvt_slot       2,204    22,803      9.859                   0
+lvt_stamp      583      13,898      6.899                   0
+top glue       2,511    43,589      9.859                   0
+whole top      441,744  5,282,729   -0.387                  198
+=============  =======  ==========  ======================  ==========
+
+The bit recovery rows cover all four slots. Its worst path runs from
+``u_nco.quiet_q`` to ``u_nco.decided_point_q[3]`` of slot 0 through 54
+cells, the NCO loop that is being rebuilt. ``lvt_seq`` has positive slack but
+less than the 1.56 ns kept for wires, through the branch loop from
+``chain_state`` into ``fresh_q`` (52 cells).
 
 Netlist simulation
 ------------------
