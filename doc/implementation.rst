@@ -101,8 +101,9 @@ Results
 -------
 
 The figures come from ``make pnr-report`` after each unit's own ``make
-pnr-<unit>`` run (three flows at once, one thread each, on a shared machine,
-so the wall times are long). Cells are counted after the flow's synthesis,
+pnr-<unit>`` run on a shared machine, so the wall times are long
+(``lvt_stamp`` alone with two threads, the other units three at once with one
+thread each). Cells are counted after the flow's synthesis,
 and placed cells, area and utilization in the final layout without fill
 cells. Slack is in ns with the parasitics that the flow extracted.
 
