@@ -122,7 +122,10 @@ The layouts of ``lvt_front``, ``lvt_regs``, ``lvt_bist``, ``lvt_tree``,
 they have no row yet. Before detailed routing, global routing gave
 ``lvt_regs`` 1.41 ns of setup slack (the ``rst_ni`` recovery path through a
 chain of resizer buffers) and 0.20 ns of hold slack with no congestion
-overflow, and ``lvt_front`` 8.18 ns and 0.21 ns. ``lvt_slot`` runs on the bit
+overflow, and ``lvt_front`` 8.18 ns and 0.21 ns. The first pass of the
+detailed router left 25,256 violations in ``lvt_regs`` (2,039 pins on its
+edges) and about 2,500 in ``lvt_front``, which the later passes must clear.
+``lvt_slot`` runs on the bit
 recovery as it stands, for findings only, since that logic is being rebuilt.
 
 Synthesis of the large build
