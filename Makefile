@@ -19,7 +19,7 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 export CCACHE_MAXSIZE := 4G
 endif
 
-.PHONY: ci lint elab test test-long mutants mutants-ci
+.PHONY: ci lint elab test test-long mutants mutants-ci coverage
 
 # JOB TIMES
 # timed runs a job and writes its wall, user and system seconds to $(2). Every
@@ -55,10 +55,20 @@ $(LOGS)/xcheck.status:
 	  echo $$? > $@
 
 $(LOGS)/%.status:
-	@$(call timed,bash dv/unit/$*/run.sh > $(LOGS)/$*.log 2>&1,$(LOGS)/$*.time); \
+	@$(call timed,$(unit_coverage) bash dv/unit/$*/run.sh > $(LOGS)/$*.log 2>&1,$(LOGS)/$*.time); \
 	  echo $$? > $@
 
 include dv/dv.mk
+
+# COVERAGE
+# With COVERAGE=1 every unit and top-level run of the test jobs writes its own
+# coverage file, and the report merges them. Mutant copies must never measure,
+# so COVERAGE stays out of the environment of the jobs.
+unexport COVERAGE
+unit_coverage = $(if $(filter 1,$(COVERAGE)),LVT_COVERAGE=$(CURDIR)/$(COVERAGE_DIR))
+COVERAGE_SUITES := $(BUILDS:%=top-%) $(UNITS)
+report_coverage = python3 dv/coverage/report.py $(COVERAGE_DIR) --suites "$(COVERAGE_SUITES)" \
+  > $(LOGS)/coverage.log 2>&1 || status=1; cat $(LOGS)/coverage.log
 
 # Make starts ready jobs in list order but, once it has passed a job that
 # waits for another, comes back to it only after starting the rest of the
@@ -78,7 +88,12 @@ LONG_UNITS := bitrec seq dec tree front
 TEST_JOBS := $(BUILDS:%=$(LOGS)/top-%.status) $(LOGS)/top.status \
   $(foreach unit,$(foreach long,$(LONG_UNITS),$(filter $(long),$(UNITS))) \
   $(filter-out $(LONG_UNITS),$(UNITS)) model xcheck,$(LOGS)/$(unit).status)
-CHECK_JOBS := $(BUILDS:%=$(LOGS)/lint-%.status) $(BUILDS:%=$(LOGS)/elab-%.status)
+CHECK_JOBS := $(BUILDS:%=$(LOGS)/lint-%.status) $(BUILDS:%=$(LOGS)/elab-%.status) $(LOGS)/formal.status
+
+# The proofs run one at a time inside ci, on one job slot
+$(LOGS)/formal.status:
+	@$(call timed,FORMAL_JOBS=1 bash dv/formal/run.sh dv/formal/proofs.list > $(LOGS)/formal.log 2>&1,$(LOGS)/formal.time); \
+	  echo $$? > $@
 
 report_lint = for build in $(BUILDS); do \
   if [ "$$(cat $(LOGS)/lint-$$build.status 2>/dev/null)" = 0 ]; then echo "lint $$build: ok"; \
@@ -87,6 +102,7 @@ report_elab = for build in $(BUILDS); do \
   if [ "$$(cat $(LOGS)/elab-$$build.status 2>/dev/null)" = 0 ]; then cat $(LOGS)/elab-$$build.log; \
   else echo "elab $$build: FAIL (see build/elab-$$build/yosys.log)"; cat $(LOGS)/elab-$$build.log; \
   status=1; fi; done
+report_formal = cat $(LOGS)/formal.log; [ "$$(cat $(LOGS)/formal.status 2>/dev/null)" = 0 ] || status=1
 report_test = passed=0; failed=0; for suite in $(SUITES); do \
   if [ "$$(cat $(LOGS)/$$suite.status 2>/dev/null)" = 0 ]; then \
     passed=$$((passed + 1)); echo "PASS $$suite: $$(tail -n 1 $(LOGS)/$$suite.log)"; \
@@ -103,7 +119,7 @@ cpu_seconds = awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/)
 # and then prints them in a fixed order.
 run_jobs = mkdir -p $(LOGS) build/mutants; rm -f $(filter %.status %.result,$(1)) $(TB_RESULTS) \
   $(RUN_DIR)/*.result.line $(RUN_DIR)/*.metric build/mutants/base-*.result; \
-  $(MAKE) --no-print-directory -j $(JOBS) -k $(1) > $(LOGS)/jobs.log 2>&1; status=0
+  $(MAKE) --no-print-directory -j $(JOBS) -k COVERAGE=$(COVERAGE) $(1) > $(LOGS)/jobs.log 2>&1; status=0
 
 lint:
 	@$(call run_jobs,$(BUILDS:%=$(LOGS)/lint-%.status)); $(report_lint); exit $$status
@@ -122,11 +138,17 @@ mutants-ci: export MUTANT_GATE := 1
 mutants-ci:
 	@$(call run_jobs,$(MUTANT_SUITES) $(MUTANT_JOBS)); $(report_mutants); exit $$status
 
+# The test suites run once, with coverage on
+coverage: COVERAGE := 1
+coverage:
+	@rm -rf $(COVERAGE_DIR); $(call run_jobs,$(TEST_JOBS)); $(report_test); $(report_coverage); exit $$status
+
 # In ci each unit's mutant rows start once that unit's own suite has passed.
 ci: export MUTANT_GATE := 1
+ci: COVERAGE := 1
 ci:
-	@start=$$(date +%s); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS) $(MUTANT_JOBS)); \
-	$(report_lint); $(report_elab); $(report_test); $(report_mutants); \
+	@start=$$(date +%s); rm -rf $(COVERAGE_DIR); $(call run_jobs,$(TEST_JOBS) $(CHECK_JOBS) $(MUTANT_JOBS)); \
+	$(report_lint); $(report_elab); $(report_formal); $(report_test); $(report_coverage); $(report_mutants); \
 	times > $(LOGS)/ci.cpu; \
 	echo "ci: $$(( $$(date +%s) - start )) s with $(JOBS) jobs, $$($(cpu_seconds) $(LOGS)/ci.cpu) s of CPU," \
 	  "load average $$(cut -d' ' -f1 /proc/loadavg) at the end"; exit $$status
@@ -137,6 +159,7 @@ test-long:
 include dv/xcheck/xcheck.mk
 include dv/mutants/mutants.mk
 include syn/syn.mk
+include dv/formal/formal.mk
 include syn/pnr.mk
 
 # SELF-TEST FAULT COVERAGE
@@ -144,6 +167,7 @@ include syn/pnr.mk
 # PATH. The run takes hours and stays out of ci.
 BIST_COV := build/bist_coverage
 BIST_PYTHON ?= $(firstword $(foreach version,3.14 3.13 3.12,$(shell python$(version) --version >/dev/null 2>&1 && echo python$(version))))
+BIST_COV_JOBS ?= 6
 BIST_COV_ARGS ?=
 
 .PHONY: bist-coverage
@@ -171,4 +195,5 @@ $(BIST_COV)/stream_rtl.txt: $(SYN_RTL) dv/bist_coverage/tb_stream.sv
 bist-coverage: $(BIST_COV)/venv/ready $(BIST_COV)/netlist.v $(BIST_COV)/stream_rtl.txt
 	set -o pipefail; NUMBA_NUM_THREADS=1 NUMBA_CACHE_DIR=$(BIST_COV)/numba PYTHONPYCACHEPREFIX=$(BIST_COV)/pycache \
 	  $(BIST_COV)/venv/bin/python dv/bist_coverage/faultsim.py $(BIST_COV)/netlist.v \
-	  --stream $(BIST_COV)/stream_rtl.txt $(BIST_COV_ARGS) 2>&1 | tee $(BIST_COV)/coverage.log
+	  --stream $(BIST_COV)/stream_rtl.txt --jobs $(BIST_COV_JOBS) \
+	  --undetected $(BIST_COV)/undetected.tsv $(BIST_COV_ARGS) 2>&1 | tee $(BIST_COV)/coverage.log

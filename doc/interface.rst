@@ -152,16 +152,17 @@ value and the position of its deciding sample. A slot makes at most
 closer than 6 samples (the decision floor). When a rule below would place a
 decision closer, asynchronous modes move it to the sixth sample after the
 previous decision, and synchronous modes drop it and report a bit-rate error.
-A false start (below) is not a decision and does not count for the floor,
-and the floor history is cleared when a slot restarts. Where markers and
-decisions share a sample, markers come first. When a word
-would carry more than 2 markers, the earliest 2 are kept.
+A false start (below) is not a decision. It takes no decision lane and does
+not count for the floor, and the floor history is cleared when a slot
+restarts. Where markers and decisions share a sample, markers come first.
+When a word would carry more than 2 markers, the earliest 2 are kept.
 
 Asynchronous bit timing (UART, LIN, CAN)
   Times are fixed-point sample counts with 8 fraction bits. ``T`` is the bit
   period (8.0 to 2^24), ``SP`` the sample point measured from the bit start
   (1.0 up to but excluding ``T``), and ``SJW`` the resynchronization jump width
-  in whole samples. The commit refuses ``T - SJW < 6.0``.
+  in whole samples. The commit refuses ``T - SJW < 5.0``, so a period of 8
+  takes an SJW of up to 3.
 
   - Hard sync. A qualifying edge at sample ``e`` starts bit 0 at ``B0 = e``.
   - Decision ``i`` is at sample ``d_i = floor(B_i + SP)``, raised to
@@ -174,19 +175,24 @@ Asynchronous bit timing (UART, LIN, CAN)
     ``|ph| <= SJW`` the next bit starts at ``B_(i+1) = e``. Otherwise it starts
     at ``Bn + SJW`` (``ph > 0``) or ``Bn - SJW`` (``ph < 0``). Without such an
     edge ``B_(i+1) = Bn``. Later edges in the same window are ignored.
-  - Moving a decision to the floor does not change ``B``.
-  - A false start (below) takes one of the ``DECISION_LANES`` decisions of
-    its word. A word that would hold a false start and ``DECISION_LANES``
-    further decisions exceeds this limit, and its last decision is placed at
-    the first allowed sample of the next word instead. It takes a glitch just
-    after a stop bit at the shortest periods to get there.
+  - Moving a decision to the floor does not change ``B``. Only the decision
+    sample moves, and the bit timing stays on the edge that set ``B``.
 
 UART
   The line idles high. Hunting looks for a falling edge (level 0 after level
-  1). It hard-syncs and decides bit 0, the start bit. A start bit decided high
-  is a false start. It emits nothing and hunting resumes at the next falling
-  edge. Otherwise the frame has ``1 + data + parity + stop`` decisions, and the
-  start decision carries the frame-start flag. Resync edges are edges of either
+  1). A falling edge at ``e`` is a candidate start: a hard sync with
+  ``B0 = e`` whose start decision ``d0`` follows the decision rule above (the
+  floor included). A candidate whose line level at ``d0`` is high is a false
+  start. It emits nothing, takes no lane, and the next falling edge after
+  ``e`` is the next candidate, even when it comes before ``d0``. The first
+  candidate whose level at ``d0`` is low starts the frame, however many false
+  starts come before it in the word. Bit recovery holds one candidate at a
+  time, so after a false start the next candidates are the falling edges after
+  ``e`` in the word that holds ``d0`` and in the word before it. An edge
+  before those two words is skipped, which can only happen when ``SP`` is more
+  than ``SPC`` samples. The frame has
+  ``1 + data + parity + stop`` decisions, and the start decision carries the
+  frame-start flag. Resync edges are edges of either
   polarity. After the last stop bit, hunting resumes with the first falling
   edge after its decision. When that stop bit was decided low (a break or
   framing error), hunting first waits for a sample with the line high.
@@ -217,18 +223,26 @@ CAN
   After a restart, CAN bit recovery starts a bit at the first sample of the
   restart word (``B0`` is that sample, with no frame-start flag) and then
   decides bit after bit without end, because bitrec knows no frame length. An
-  idle bus therefore gives recessive decisions, which the decoder counts
-  before its first start of frame. There is no false start. Resync edges are
-  falling (recessive-to-dominant) edges only, and rising edges never resync.
+  idle bus therefore gives recessive decisions. There is no false start.
+  Resync edges are falling (recessive-to-dominant) edges only, and rising
+  edges never resync.
 
-  - Decisions form a run of recessive (1) values, which a dominant decision
-    ends. A restart clears the run.
-  - When the run holds at least 9 decisions, the first falling edge in the
-    window of the next bit (``d_i < e <= dn``) is a hard sync: the bit starts
-    at ``B_(i+1) = e`` with no SJW clamp.
-  - Every other falling edge in the window is a soft resync as above, so a bit
-    has at most one.
+  - The idle threshold is ``H = ceil(9.5 x T)`` in whole samples, formed at
+    commit.
+  - A falling edge at ``e`` is a hard sync when the line was high at each of
+    the ``H`` samples before it (``e - H`` to ``e - 1``), counting only samples
+    from the first sample of the restart word on. The bit then starts at
+    ``B_(i+1) = e`` with no SJW clamp. Bit recovery keeps this as a count of
+    recessive samples since the last rising edge, saturated at ``H``.
+  - Every other falling edge in a window (``d_i < e <= dn``) is a soft resync
+    as above, so a bit has at most one.
   - The first decision after a hard sync carries the frame-start flag.
+
+  With the bus at most 3% off the slot's period, a start of frame in the third
+  intermission bit after a frame or an error frame follows at least ten
+  recessive bus bits (at least 9.7 periods), and an overload flag in the
+  first or second intermission bit starts at most 9.27 periods after the last
+  rising edge, so the threshold takes the first and never the second.
 
 Synchronous modes (SPI, I2C)
   - SPI. The select line is active when its level equals the CS polarity. CS
@@ -364,12 +378,13 @@ LIN fields
 CAN fields
   The decoder works on the destuffed bits of classical CAN 2.0A and 2.0B.
 
-  - Start of frame. A dominant (0) decision is a start of frame when at least
-    11 consecutive recessive decisions come before it. The last frame having
-    ended without error (its seventh EOF bit decided) lowers this to 9, and the
-    count then includes the ACK delimiter and EOF bits. After a restart and
-    after an error the count starts from 0 with the next decision. The start
-    of frame gives a frame start marker and a ``CAN_SOF`` bit (value 0).
+  - Start of frame. While no frame is open, a dominant (0) decision that
+    carries the frame-start flag of bit recovery is a start of frame. Every
+    other decision while no frame is open gives nothing, and the flag is
+    ignored while a frame is open. The start of frame gives a frame start
+    marker and a ``CAN_SOF`` bit (value 0). After a frame end, an error or a
+    restart the decoder waits for the next flagged dominant decision, so both
+    need the idle threshold ``H`` of recessive time (see Bit recovery).
   - Destuffing. From the start of frame to the last CRC bit, after five
     consecutive decisions of equal value (stuff bits included) the next
     decision is a stuff bit. It carries no field bit and does not enter the
@@ -406,7 +421,29 @@ CAN fields
     field bit, and the frame ends. A dominant seventh bit is an overload
     condition, not an error, and is reported as the field bit. The frame has
     then ended without error.
-  - After an error the decoder hunts for a start of frame with the count of 11.
+
+  CAN follows frames at up to 3% rate mismatch, back to back with each start
+  of frame in the third intermission bit, when the slot's sample point and
+  SJW lie in the envelope below. With stuffing a frame can run ten bits
+  between recessive-to-dominant edges, over which a bus 3% fast (bit period
+  0.97 T) or 3% slow (1.03 T) drifts 0.3 T against the slot. A line edge is
+  seen up to one sample after the bus edge, and a decision falls up to one
+  sample before ``B + SP``.
+
+  - ``SJW >= 0.3 T``, rounded up, so every edge takes up the whole drift. At
+    ``T = 8`` this is SJW 3, the most the commit allows.
+  - ``0.27 T + 1 <= SP <= 0.7 T - 1``, so the tenth bit after an edge is
+    decided inside that bit for either sign of the mismatch. At ``T = 8`` the
+    sample point runs from 3.16 to 4.6 samples, and at ``T = 64`` from 18.3
+    to 43.8.
+
+  The decision floor moves only the first decision after an edge, by at most
+  one sample, and that decision stays inside its bit in this envelope. The
+  idle threshold ``H`` does not depend on the sample point. Outside the
+  envelope a frame with a ten-bit gap between falling edges can be misread.
+  A 75% sample point with the bus 3% fast is such a case (at ``T = 8`` the
+  tenth bit is sampled in the bit after it). The commit does not refuse
+  these settings.
 
 Comparators
 -----------
@@ -650,7 +687,7 @@ Commit, arm and flush
   ``ERROR_ADDR`` holds the lowest address among the failing rules. Nothing
   is flushed by a refused commit. A rule that spans several registers is
   charged to its lowest-addressed register.
-  The period range, ``SP < T`` and ``T - SJW >= 6.0`` report ``SLOT_PERIOD``,
+  The period range, ``SP < T`` and ``T - SJW >= 5.0`` report ``SLOT_PERIOD``,
   ``SP >= 1.0`` reports ``SLOT_SAMPLE``, and a 40-bit length reports its
   ``_LEN_LO`` register. ``ERROR_ADDR`` keeps its value until the next refused
   commit.
@@ -672,7 +709,7 @@ Commit ranges (a field outside its range refuses the commit):
 
 - ``GLITCH.N <= SPC``; every channel index ``< NUM_CHANNELS``.
 - ``SLOT_PROTO.proto <= 5``. Period ``8.0 <= T <= 2^24``. Sample point
-  ``1.0 <= SP < T``. ``T - SJW >= 6.0``. UART data bits 5 to 9, parity ``<= 4``.
+  ``1.0 <= SP < T``. ``T - SJW >= 5.0``. UART data bits 5 to 9, parity ``<= 4``.
   SPI word bits 4 to 32. These are checked whatever the protocol.
 - ``CMP_CTRL.field`` is a field id of the Field ids table (``FIELD_NONE``
   included). The other ids are refused.
@@ -1082,6 +1119,68 @@ Test configurations (TREE session)
   ``I2C_START``, ``SPI_CS_ABORT``, ``UART_FRAME_ERR``, ``CAN_STUFF_ERR``,
   ``LIN_CHECKSUM_ERR``, ``BITRATE_ERR``, ``CAN_ID``, ``I2C_ADDR``.
 
+Deterministic test configurations (TREE session)
+  The periods of a session are numbered from 0. An even period decodes its
+  words as above. An odd period ``p`` is deterministic: it takes its ``N``
+  words from the configuration generator in the same way, but each word
+  ``X`` is first replaced by ``X' = (X & A) | O``, and ``X'`` is decoded as
+  above. ``(A, O)`` is the mask pair of set ``j = (p >> 1) mod 8`` for the
+  item that the word goes to (the first, second or third word of a
+  comparator, a condition, a branch, a counter, a timer or the holdoff).
+  Each cell below gives ``A`` and then ``O`` in hexadecimal.
+
+  =====  =====================  =====================  =====================  =====================
+  Set    comparator X0          comparator X1          comparator X2          condition
+  =====  =====================  =====================  =====================  =====================
+  0      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1
+  1      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1
+  2      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1
+  3      FFFF_CF73 0000_C101    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_C3FB 0000_03F1
+  4      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1
+  5      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1
+  6      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1
+  7      FFFF_FF7F 0001_0109    FFFF_FFFF 0000_0000    FFFF_FFFF 0000_0000    FFFF_FCFB 0000_00F1
+  =====  =====================  =====================  =====================  =====================
+
+  =====  =====================  =====================  =====================  =====================
+  Set    branch                 counter                timer                  holdoff
+  =====  =====================  =====================  =====================  =====================
+  0      FFFF_CCF3 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000
+  1      FFFF_DFF7 0000_0001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000
+  2      FFFF_EFFF 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000
+  3      FFFF_FFFF 0000_1001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000
+  4      FFFF_CCF3 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000
+  5      FFFF_DFF7 0000_0001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000
+  6      FFFF_EFFF 0000_0001    FFBF_F3FF 0000_0000    FFBF_0FFF 0000_0000    FF93_0FFF 0000_0000
+  7      FFFF_FFFF 0000_1001    DFFF_F3FF 00C0_0000    DFFF_0FFF 00C0_0000    DFF3_0FFF 00E0_0000
+  =====  =====================  =====================  =====================  =====================
+
+  The masks aim at the parts of the tree and the sequencer that random words
+  rarely reach:
+
+  - Sets 0 to 3 turn every comparator into an enabled mask comparator on a
+    4-bit value of a field from entries 0 to 7 of ``F``, with a mask thinned by
+    three rotations, so that most instances decide at their first bit. Every
+    condition is enabled, ORs all slots and takes both qualifiers, so the
+    conditions fire at the same and at neighbouring positions.
+  - Sets 4 to 7 turn every comparator into an enabled range comparator, with
+    the bounds in order, so that the field generator's reference values fall
+    on the bounds. The conditions OR all slots without qualifiers.
+  - Every branch is enabled. Sets 0 and 4 have condition branches without a
+    window that advance, so that a word takes several branches and words
+    over 4 branches occur. Sets 1 and 5 have condition and counter branches
+    that advance or trigger, sets 2 and 6 every kind and window with advances
+    and restarts, and sets 3 and 7 every kind and window with triggers and
+    advances.
+  - Counter limits are 1 to 4, timer and holdoff lengths ``SPC`` to
+    ``SPC + 15`` and holdoff events 1 to 4, so that limits are hit inside a
+    word and timeouts and re-arms come early. Odd sets add the high bit
+    ``H`` to every counter, timer and the holdoff (with ``X[29:24]`` below
+    32), so that the upper bits and the borrows of the wide counts toggle.
+
+  The masks are generated, with the package that holds them in the RTL, by
+  ``dv/bist_coverage/det_configs.py``.
+
 Compressors
   A MISR of width ``W`` starts at 0 and takes one input vector ``V`` per valid
   word: ``S' = (S << 1) ^ (S[W-1] ? 'h1B : 0) ^ V``, truncated to ``W`` bits
@@ -1123,6 +1222,142 @@ Compressors
                   every slot of its level at position ``p``, after the clears
                   and sets there
     ============  ==============================================================
+
+    The word that enters the MISR is ``V ^ F``, where ``F`` is the
+    observation fold of the same word (below).
+
+Observation points (TREE session)
+  The sequencer exposes, for every word of a TREE period, an observation
+  vector ``O`` that is folded into 96 bits and XORed into the record MISR
+  input: bit ``i`` of ``F`` is the XOR of the bits ``O[i + 96m]`` for every
+  ``m``. ``O`` is the concatenation below, from bit 0 upwards, with
+  ``NS = NUM_STATES``, ``NK = NUM_COUNTERS`` and ``NT = NUM_TIMERS``. All
+  values belong to the word whose sequencer result is in ``V``.
+
+  ==================  ===================  ==================================================
+  Part                Bits each            Value
+  ==================  ===================  ==================================================
+  ``STEP[i]``,        ``SPC + NS + 1``     step ``i`` of the word: ``AT`` (``SPC`` bits),
+  ``i`` 0 to 3                             then ``NEXT`` (``NS`` bits), then ``TRIG``
+  ``TAB[s][r]``,      9                    first branch of state ``s`` entered at
+  ``s`` 0 to NS-1,                         position ``r``: ``TARGET`` (3 bits), ``TRIG``,
+  ``r`` 0 to SPC-1,                        ``POS`` (4 bits), ``VALID``
+  ``r`` fastest
+  ``CNT[k]``,         25                   remaining count of counter ``k``
+  ``k`` 0 to NK-1
+  ``TIM[t]``,         40                   samples to the timeout of timer ``t``
+  ``t`` 0 to NT-1
+  ``HOLD_TIME``       40                   samples to the holdoff time floor
+  ``HOLD_EVENTS``     25                   remaining holdoff events
+  ``COND[k][p]``,     10                   condition ``k`` at position ``p``: ``FIRE``, then
+  ``k`` 0 to NC-1,                         ``SOURCE`` (3 bits), then ``FIELD`` (6 bits)
+  ``p`` 0 to SPC-1,
+  ``p`` fastest
+  ``CMP[s][c]``,      8                    comparator ``c`` of slot ``s`` after the word:
+  ``s`` 0 to                               ``LIVE``, ``DECIDED``, ``RESULT``,
+  NUM_SLOTS-1,                             ``MISMATCH``, then ``ORD_LOW`` (2 bits), then
+  ``c`` 0 to 3,                            ``ORD_HIGH`` (2 bits)
+  ``c`` fastest
+  ``LEFT[k][e]``,     ``CW``               count that counter ``k`` would have left at the
+  ``k`` 0 to NK-1,                         end of the word if entered at position ``e``
+  ``e`` 0 to SPC,
+  ``e`` fastest
+  ``HLEFT[p]``,       ``CW``               holdoff events that would be left at the end of
+  ``p`` 0 to SPC-1                         the word after a trigger at position ``p``
+  ==================  ===================  ==================================================
+
+  ``O`` has 3,325 bits in the large build and 983 in the small one, with
+  ``NC = NUM_CONDITIONS`` and ``CW = ceil(log2(SPC + 2))`` (5 in the large
+  build, 4 in the small one).
+  ``STEP[0]`` starts at bit 0 and ``TAB[0][0]`` at bit ``4 * (SPC + NS + 1)``.
+  Inside each part the fields are listed from bit 0 upwards as well: in a
+  step ``AT[p]`` is bit ``p``, ``NEXT[n]`` is bit ``SPC + n`` and ``TRIG``
+  is bit ``SPC + NS``, and in a table entry ``TARGET`` is bits 0 to 2,
+  ``TRIG`` bit 3, ``POS`` bits 4 to 7 and ``VALID`` bit 8. Wide values have
+  their least significant bit first.
+
+  - Steps. The branches that the sequencer takes in the word, in sample
+    order and without the re-arm, are its steps 0, 1 and so on. Only the
+    branches that the word evaluates count, which is at most 4, or 3 in a
+    word that re-arms, and the branch that makes a word go over 4 is not a
+    step. For a step, ``AT`` has the one bit of the branch position,
+    ``NEXT`` the one bit of the state that it enters (state 0 for a
+    restart, no bit for a trigger) and ``TRIG`` is 1 for a trigger. A step
+    that the word does not take is all 0, and so are all steps of a word that
+    starts in HOLDOFF and does not re-arm.
+  - First-branch table. ``TAB[s][r]`` describes the first branch that state
+    ``s`` would take in this word if it were entered so that position ``r`` is
+    its first evaluated sample: counters of ``s`` count from ``r``, timers of
+    ``s`` start at ``r`` (so WITHIN holds and AFTER and TIMEOUT never do),
+    and the rules of the sequencer apply to the samples ``r`` to ``SPC - 1``
+    of the word, whatever the real state is. ``VALID`` is 1 when such a
+    branch exists. ``POS`` is its position. Among the branches of ``s`` that
+    hold at ``POS``, the one with the lowest number is taken. ``TRIG`` is 1
+    when its action is a trigger, and ``TARGET`` is its target state for an
+    advance, 0 for a restart, and for a trigger its condition (a condition
+    branch) or its counter's condition (a counter branch). An entry without
+    ``VALID`` is all 0.
+  - Counters and timers. Take a word that starts ARMED in state ``s`` and is
+    neither the first word of the period nor the word after a word over 4
+    branches. Let ``E`` be the sample at which ``s`` was entered (the one
+    after the branch position, the re-arm sample, the first sample of the
+    period, or the first sample of the word after a word over 4 branches)
+    and ``S`` the first sample of this word. For a counter bound to ``s``,
+    ``CNT[k]`` is ``max(limit - n, 0)``, where ``n`` counts the samples from
+    ``E`` to ``S - 1`` at which the counter's condition fires. For a timer
+    bound to ``s``, ``TIM[t]`` is ``(E + length - S) mod 2^40``. Every other ``CNT``
+    and ``TIM`` is 0, and so are all of them in the other words.
+  - Holdoff. When the word starts in HOLDOFF after a trigger at sample ``T``,
+    ``HOLD_TIME`` is ``(T + L - S) mod 2^40``, with ``L = SPC`` for event
+    holdoff and ``L`` the holdoff length for time holdoff. With event holdoff
+    ``HOLD_EVENTS`` is ``max(events - n, 0)``, where ``n`` counts the samples
+    from ``T + 1`` to ``S - 1`` at which the holdoff condition fires, and it
+    is 0 with time holdoff. Both are 0 in a word that starts ARMED.
+  - Conditions. ``FIRE`` is the condition's fire bit at the position, and
+    ``SOURCE`` and ``FIELD`` are its source and field id there, as the
+    condition outputs give them (all 0 where it does not fire).
+  - Comparators. ``CMP[s][c]`` is the state of the comparator after the
+    lanes and markers of the word, taken in the order of the Comparators
+    section. Every bit is 0 at the first word of a period, before its lanes.
+    A lane is selected when the comparator is enabled, its field is not
+    ``FIELD_NONE``, and the lane is valid with the comparator's field and
+    occurrence (or any occurrence). ``A`` and ``B`` are the comparator's
+    bounds, and ``w`` is the lane's weight.
+
+    - ``MISMATCH`` and the orders describe the value bits of the selected
+      instance. At a selected lane with ``first``, ``MISMATCH`` becomes 1
+      when ``A & B`` has a bit at or above the lane's width, and for an MSB
+      first field ``ORD_LOW`` becomes LT when ``A`` has a bit at or above
+      the width (``ORD_HIGH`` likewise with ``B``), else both become EQ.
+      Then, at every selected lane (the first included, decided or not),
+      ``MISMATCH`` becomes 1 when the bit differs from ``A[w]`` and ``B[w]``
+      is 1. For ``ORD_LOW``, when the bit differs from ``A[w]``, it becomes
+      GT for a 1 and LT for a 0, in an MSB first field only while it is EQ
+      and in an LSB first field always. ``ORD_HIGH`` follows the same rule
+      with ``B[w]``. The codes are EQ 0, LT 1 and GT 2. Markers and errors
+      change neither.
+    - ``LIVE`` is 1 when a selected instance has started (its ``first``
+      lane) and has not been decided, or ended by a frame start or abort
+      marker of its slot or by a marker that the comparator selects.
+    - ``DECIDED`` is 1 when the latest selected instance has reached its
+      deciding bit while ``LIVE``. It clears at the next selected ``first``
+      lane, before that lane's own decision.
+    - ``RESULT`` is the outcome of the latest such decision (1 a match, 0
+      none), and it keeps its value until the next decision.
+
+    In a TREE session no lane carries ``CAN_ID``, ``CAN_IDE`` or
+    ``I2C_ADDR``, so the format rules of those fields play no part.
+  - Entry counts. ``LEFT[k][e]`` is ``max(limit - n, 0)`` for counter ``k``,
+    where ``n`` counts the positions ``e`` to ``SPC - 1`` of the word at
+    which the counter's condition fires (0 for ``e = SPC``), or ``SPC + 1``
+    when that value is above ``SPC``. ``HLEFT[p]`` is ``max(events - n,
+    0)`` with the holdoff events and ``n`` the firings of the holdoff
+    condition at positions ``p + 1`` to ``SPC - 1``, also ``SPC + 1`` when
+    above ``SPC``. Both hold in every word of a period, whatever the state
+    and the holdoff kind.
+
+  The observation points only load during a session, and in normal operation
+  they change nothing that is visible.
 
 Signatures
   After the last word has been compressed, each MISR shifts its state out,
@@ -1173,8 +1408,9 @@ Unit               Inputs                                                       
                    ``qual_valid_i``, ``qual_pos_i``
 ``lvt_seq``        ``commit_i``, ``disarm_i``, ``epoch_i``, ``single_shot_i``,      11           ``tag_o``, ``trigger_o``, ``trig_pos_o``, ``trig_state_o``,
                    ``branch_cfg_i``, ``counter_cfg_i``, ``timer_cfg_i``,                         ``trig_source_o``, ``trig_field_o``, ``rearm_o``, ``rearm_pos_o``,
-                   ``holdoff_cfg_i``, ``slot_cfg_i``, ``cond_cfg_i``, ``tag_i``,                 ``arm_state_o``, ``state_o``, ``overrun_o``, ``slot_run_o[slot]``;
-                   ``fire_i``, ``source_i``, ``field_i``, ``line_tag_i``            4 (comb.)    ``slot_enable_o[slot]``, ``slot_restart_o[slot]``
+                   ``holdoff_cfg_i``, ``slot_cfg_i``, ``cond_cfg_i``, ``tag_i``,                 ``arm_state_o``, ``state_o``, ``overrun_o``, ``slot_run_o[slot]``,
+                   ``fire_i``, ``source_i``, ``field_i``, ``line_tag_i``,                        ``test_obs_o`` (the fold ``F``);
+                   ``test_i``                                                       4 (comb.)    ``slot_enable_o[slot]``, ``slot_restart_o[slot]``
 ``lvt_stamp``      ``tag_i`` and the sequencer outputs, ``commit_i``,               12           ``trigger_o``, ``record_o``, ``trig_count_o``, ``last_record_o``,
                    ``disarm_i``, ``epoch_i``                                                     ``last_valid_o``, ``rearm_ts_o``, ``rearm_valid_o``,
                                                                                                  ``single_trigger_o``
@@ -1183,8 +1419,8 @@ Unit               Inputs                                                       
 =================  ===============================================================  ===========  ==================================================================
 
 Self-test signals. ``lvt_bist`` holds the session controller, the
-generators, the configuration loader, the record MISR and the signature
-registers. The field-event register of each slot holds its own BILBO.
+generators, the configuration loader with the deterministic masks, the record
+MISR with its input word (``lvt_bist_record``) and the signature registers. The field-event register of each slot holds its own BILBO.
 
 ========================  ==============  ========================================================
 Signal                    From, to        Meaning
@@ -1213,6 +1449,8 @@ word, serial out
 test configuration        bist, top       comparators, conditions, branches, counters, timers,
                                           holdoff, selected at the tree and sequencer ports
 ``step_overrun``          seq, bist       cycle 11: the word would take more than 4 branches
+``test_obs``              seq, bist       cycle 11: observation fold ``F`` of the word (96 bits),
+                                          loaded while ``test`` is high
 ``cmp_event``,            tree, bist      cycle 8: comparator events and levels for the record MISR
 ``cmp_level``
 ``fire``, ``source``,     tree, bist      cycle 9: condition outputs for the record MISR

@@ -23,6 +23,11 @@ are:
 - UART bytes with known record timestamps in both builds, edges at word
   boundaries, inverted lines, resync and SJW clamps, the decision floor, the
   glitch filter, parity errors and breaks, and the floor after a false start.
+- UART glitches after a stop decision at word position 0, in both builds:
+  three glitch candidates sampled high and then the real start (false
+  starts take no lane), and a glitch candidate that reads the start bit and
+  starts the frame at the glitch edge, with the stop, start and data bit 0
+  decisions in one word of the large build.
 - The idle wait after a restart: a start edge exactly ``floor(F * T)`` high
   samples after the commit or the last rising edge starts a frame, and one
   sample earlier does not. A false start after the wait has ended does not
@@ -31,8 +36,10 @@ are:
 - CAN standard (0x123) and extended (0x1ABCDE12) frames with their CRC-15
   worked out by polynomial division in the test, a stuff bit right after the
   last identifier bit, a stuff error in a data byte, CRC, form and ACK
-  errors, and back-to-back frames that test the 9 and 11 recessive bits
-  before a start of frame.
+  errors, and the idle threshold ``H = ceil(9.5 T)``: a falling edge after
+  exactly ``H`` and ``H - 1`` high samples from a restart at ``T = 16`` and
+  ``T = 8.25``, and frames after a good frame, a NACKed frame, a stuff error
+  and a dominant seventh EOF bit that start just after and just before ``H``.
 - CAN after a restart: decisions start at the first sample of the restart
   word, so a frame after 11 idle decisions is the first frame and one after
   10 is not. A falling edge after 8 recessive decisions only resyncs, and
@@ -93,9 +100,9 @@ The generator keeps a few streams inside what sigrok decodes. CAN rate
 mismatch stays within the oscillator tolerance of the drawn SJW and sample
 point (at most 1%), remote frames carry DLC 0, and enhanced LIN checksums
 avoid identifiers 62 and 63, which sigrok checks as enhanced. Each CAN case
-starts with 11 to 12 idle bit periods, which are the 11 recessive decisions
-that the decoder needs before its first start of frame, so the first frame
-is compared too.
+starts with 11 to 12 idle bit periods, more than the ``ceil(9.5 x T)``
+samples of recessive line that a start of frame needs, so the first frame is
+compared too.
 
 Top level
 ---------
@@ -164,8 +171,10 @@ slot_sleep             a commit while armed sends a running slot idle in the mid
 status_poll            back-to-back STATUS reads through triggers, holdoffs and re-arms, some of
                        them while the output stage trails the model
 can_random             5,000 CAN 2.0A/B frames with stuff, CRC, form and ACK errors, overload
-                       flags, SOF in the second or third intermission bit, ±3% mismatch and
-                       jitter, the other slots on any protocol
+                       flags, SOF in the second (lost to the idle threshold) or third
+                       intermission bit, ±3% mismatch and jitter, about one configuration in
+                       fourteen at 8 samples per bit with SJW 3 and 0x07, 0x87 data bytes,
+                       the other slots on any protocol
 lin_random             5,000 LIN frames with breaks of 13 to 20 bits and short ones, bad sync,
                        wrong parity, classic and enhanced checksums right or wrong, stop bits low
 i2c_random             5,000 I2C transfers with 7-bit and 10-bit addresses, the 10-bit read
@@ -177,23 +186,48 @@ can_stuff_error        a stuff error mid-frame, and the next frame decoded
 can_boundary_two       CAN at 8 samples per bit, bit edges at the 15/0 word boundary
 can_boundary_three     CAN at 8 samples per bit with the NCO 3% slow and an SJW resync on each
                        recessive-to-dominant edge, three decisions in one word
-can_back_to_back       back-to-back frames at +3% and -3% with the SOF in the second and third
-                       intermission bits and the sample point in the middle of the bit, no
-                       frame missed
+can_back_to_back       back-to-back frames at +3% and -3% with the SOF in the third intermission
+                       bit and 0x07, 0x87 data bytes (ten bits between falling edges), at both
+                       edges of the CAN envelope of the specification (``SP`` of 0.27 T + 1
+                       and 0.7 T - 1, ``SJW`` of 0.3 T) at T = 8 and at 16 to 64 samples per
+                       bit, no frame missed
+can_sjw_gap            CAN at 8 samples per bit, SP 4, SJW 3, ±3%, every frame with data bytes
+                       0x07 then 0x87, every frame decoded
+can_overload           an error frame, overload flags in the first and second intermission
+                       bits and a frame in the third, at -3%, 0 and +3% with sample points of
+                       50% and 75%, at T = 8 and 16 to 64: the frame is decoded and no
+                       overload flag is taken as a start of frame
+uart_glitch_start      8N1 at 8 samples per bit, SP 2 and 4, SJW 2, glitch filter off:
+                       one-sample glitches after a stop decision at word positions 0 to 2
+                       (0 to 1 in the small build), sampled high (false starts) or merged
+                       into the start bit, so the stop word holds false starts and the start
+                       decision, or the stop, start and data bit 0 decisions, and a second
+                       glitch before the start sample of the first that starts the frame
 can_id_format          identifier comparators of both formats against standard and extended
                        frames with the same identifier bits
 i2c_restart_address    a repeated START inside a matching 7-bit address gives no decision
 i2c_address_format     7-bit and 10-bit address comparators against both kinds of transfer
 can_and, lin_and,      data byte (SPI word) 0 == X AND 1 == Y on one slot
 spi_and, i2c_and
+wide_holdoff           event holdoff of 2^24 and time holdoff of 2^40-1 give one record each
+                       over 40 matching UART frames, then both qualifiers at the top of their
+                       ranges (margins of 255, pulse limit 2^32-1) as leaves with a timer of
+                       SPC samples that restarts state 0 (small build only so far)
 =====================  ========================================================================
+
+A word with a false start and three real decisions cannot occur at 8 samples
+per bit with sample points of 2 or 4 and at most 3% mismatch. A glitch
+candidate that reads high is decided at least 6 samples after the stop
+decision, so the real start edge, its start decision and data bit 0 follow
+the stop decision by at least 16 samples. ``uart_glitch_start`` therefore
+puts false starts and the three-decision word into separate patterns.
 
 The protocol tests count the records that the frames sent must give and
 compare the count with both the model and the design. Their CAN and LIN
 slots sample in the middle of the bit with an SJW of about a third of it, so
 every frame is decoded at up to 3% mismatch. The first frame after a commit
 waits for 13 bit times on CAN and 64 samples on LIN, a CAN frame after an
-error tail waits 2 more bit times, and the count is taken once the last
+error frame starts in the third intermission bit, and the count is taken once the last
 frame has passed. The random runs also
 decode up to 300 frames of the focus slot at periods under 200 samples from
 the sampled lines, with a decoder of their own, and compare them with the
@@ -225,13 +259,21 @@ configuration generators feed the model's comparators, conditions and
 sequencer through a lane-level entry, each period starting as a commit of its
 decoded test configuration, and the record MISR takes the sequencer result
 and the fire, source, field, comparator event and comparator level folds of
-every word. The model counts the words that would take more than four
-branches (record bit 27), the comparator events and the field generator
-instances with a reference, and the testbench prints them per session.
+every word. Odd periods decode their words through the mask pair of their set,
+typed into the model from the specification's tables. Every word's record
+input is XORed with the observation fold, which the model builds from the
+branches that its sequencer took in the word, a first-branch table computed
+from the word's fire maps for every state and entry position, the counter,
+timer and holdoff values that its sequencer held at the first sample of the
+word, and every condition's fire, source and field at every position. The
+model counts the words that would take more than four
+branches (record bit 27), the comparator events, the field generator
+instances with a reference, the words with a nonzero observation fold, the
+steps, the valid first-branch entries and the words with a counter, timer or
+holdoff value, and the testbench prints them per session.
 
 We place a lane by the decision that made it, so lane ``i`` holds the field
-bit of the word's decision ``i``, and a UART false start takes a lane of its
-own. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
+bit of the word's decision ``i``, and a UART false start takes no lane. A run with ``+BIST_COMPACT_LANES`` packs used lanes from lane 0 instead.
 On a slot mismatch the testbench prints the signature of the other packing
 to show which one the design follows. With ``+BISECT`` it also runs shorter
 sessions of the same seed until it finds the first word whose field-event
@@ -246,6 +288,12 @@ narrows the mismatch to the first differing word of the session in the same
 way. ``+TREE_SEED=n +TREE_LENGTH=n`` makes ``bist_tree`` run that one TREE
 session after its SLOT session.
 
+With the observation fold and the deterministic configurations in the RTL, we
+ran ``bist_tree`` once for each of seeds 1, 34 and 0xFFFF_FFFF at lengths 1,
+512, 513, 4,096 and 65,536 in both builds (30 runs through
+``make -f dv/dv.mk run-list`` with a list of such lines), and every record
+signature equalled the model's. These runs are not in ``tests.list``.
+
 The model checks are:
 
 ==========================  ==================================================================
@@ -256,8 +304,11 @@ generator words             the first four words of generators 0, 4, 8 and 9 for
                             ``dv/model/test/lvt_bist_reference.py``
 compressors                 MISR state and signature of fixed vector sequences at widths 96,
                             98 and 134, from the same script
-sizes                       field-event vector width (134, 98) and configuration words
-                            (95, 48)
+sizes                       field-event vector width (134, 98), configuration words
+                            (95, 48) and observation vector length (2,777, 815)
+masked configuration        all-ones words stay as they are in an even period, and in
+                            period 3 of the large build decode to the configuration of
+                            mask set 1 worked out by hand from the specification's tables
 field generator             4,000 words per build: lanes in their position ranges, markers on
                             the lane grid, each instance's weights in arrival order with
                             ``first`` and ``last`` where they belong, and errors and
@@ -276,6 +327,36 @@ TREE session                triggers, re-arms and comparator events over 11 peri
 SLOT session                UART, SPI, CAN and I2C slots give lanes or markers and a nonzero
                             signature, and a repeat gives the same signatures
 ==========================  ==================================================================
+
+The TREE session carries test points in ``lvt_seq`` and deterministic test
+configurations in ``lvt_bist``, specified in the Self-test section of the
+specification. Each one serves a group of stuck-at faults that random words
+leave undetected in ``lvt_tree`` and ``lvt_seq``:
+
+=========================  ==============================================  =====================================
+Test point                 Fault group it serves                           Unit check
+=========================  ==============================================  =====================================
+``STEP[0..3]``             loop lookups and the one-hot step chain, which  ``lvt_seq`` unit: fold holds outside
+                           the record only saw through the final state     a session; top-level signatures
+``TAB[s][r]``              first-branch table, counter hit compares and    top-level signatures
+                           prefix counts of states that the word does not
+                           visit
+``CNT``, ``TIM``           25-bit and 40-bit counter and timer registers,  top-level signatures
+                           their subtractors, floors and expiry compares
+``HOLD_TIME``,             holdoff registers and their subtractors         top-level signatures
+``HOLD_EVENTS``
+mask sets 0 to 3           chains of several branches and overrun,         ``lvt_bist`` unit: decoded
+                           conditions firing at the same position          configuration of odd periods
+mask sets 4 to 7           range comparators at their bounds               ``lvt_bist`` unit, as above
+odd mask sets              upper bits and borrows of counters, timers      ``lvt_bist`` unit, as above
+                           and holdoff (high bit ``H`` forced on)
+=========================  ==============================================  =====================================
+
+The ``lvt_bist`` unit test decodes every configuration word of odd periods
+with the mask table copied from the specification, and XORs a random
+observation fold into its reference record MISR input. Neither unit test
+computes the observation vector itself. Its values are checked only through
+the model's signatures at the top level.
 
 The top-level tests run in both builds. Every session is started from
 ``BIST_CTRL`` and polled through ``BIST_STATUS`` until BUSY clears, and every
@@ -296,9 +377,9 @@ bist_slot   three protocol sets committed before their sessions, covering UART, 
 bist_tree   one SLOT session, then TREE sessions of 65,536, 1, 512 and 513 words,
             one inside the first period and one inside the third, with the SLOT
             signatures read back unchanged after each of them. The full session
-            runs seed 34, the first seed with words over four branches in both
-            builds (4 in the large build and 1 in the small one by the model), and
-            the test fails when the model counts none over its sessions
+            runs seed 34, with 496 words over four branches in the large build
+            and 17 in the small one by the model, and the test fails when the
+            model counts none over its sessions
 bist_apb    reset values of every self-test register, RW fields with strobes and
             reserved bits, writes to RO and W1 registers ignored, unmapped addresses
             in the block answering ``pslverr_o``, START refused for lengths 0, 65,537
@@ -355,21 +436,56 @@ clocks into the gap before the second period, which lies inside the load
 either way. We measured ``G`` as 108 clocks in the large build and 61 in the
 small one (``N`` + 13).
 
-Wall times of single runs, measured on the shared machine while other builds
-ran (Verilator 5.052, ``-O1``):
+Wall times of single runs, measured through ``make -f dv/dv.mk run-list``
+with two jobs on the shared machine at a load average of about 20 after the
+observation fold was added (Verilator 5.052, ``-O1``). The SLOT runs did not
+change with the fold, so the load alone roughly tripled their earlier times
+(9.3 s and 2.0 s for ``bist_slot``):
 
 =================  ==============  ==============
 Run                Large           Small
 =================  ==============  ==============
-bist_slot          9.3 s           2.0 s
-bist_tree          22.6 s          5.2 s
-bist_apb           25.8 s          5.8 s
-bist_reset (SLOT)  28.0 s          14.1 s
-bist_reset (TREE)  29.6 s          13.0 s
+bist_slot          39.6 s          6.7 s
+bist_tree          94.5 s          20.8 s
+bist_apb           79.5 s          16.0 s
+bist_reset (SLOT)  45.1 s          22.2 s
+bist_reset (TREE)  50.7 s          23.8 s
 =================  ==============  ==============
 
 ``dv/model/test/run.sh`` builds and runs both model checks in 53 s on the
 shared machine.
+
+Self-test fault coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make bist-coverage`` measures the single stuck-at coverage of a TREE
+session (seed 1, 65,536 words) on ``lvt_tree`` and ``lvt_seq`` of the large
+build. Yosys maps the two units and the record MISR input former to simple
+gates (``dv/bist_coverage/lvt_cov_tree_seq.sv``), and a Verilator run of the
+RTL session gives the tree and sequencer inputs, which must equal the stream
+that ``dv/bist_coverage/patterns.py`` builds from the specification word by
+word. kyupy reads the netlist, and ``dv/bist_coverage/faultsim.py`` simulates
+the faults:
+
+- The good machine runs once, and the value of every net at every clock is
+  stored. Its signature must equal the RTL session's.
+- Faults run 64 to a group, ordered by the first flip-flop or output that
+  they reach, and each faulty machine is kept as its difference from the
+  good machine. Only gates that read a differing net or hold a fault site
+  are evaluated.
+- A fault is detected at the first clock in which the record MISR input
+  (``record_term_o``) or its step differs from the good machine, and it is
+  dropped there. Later cancellation in the MISR (about 2^-96) and aliasing
+  in the 32-bit signature shift (about 2^-32) are ignored.
+- 192 faults also run through the earlier word-parallel kernel, and the run
+  fails when any verdict differs.
+- The run prints the coverage of each unit and the total, and writes every
+  undetected fault to ``build/bist_coverage/undetected.tsv``.
+
+Every collapsed fault is simulated by default. ``BIST_COV_ARGS="--sample N"``
+takes a uniform sample instead, and ``BIST_COV_JOBS`` sets the forked
+workers. At about 65 faults a second on four loaded cores, a full run of the
+701,121 collapsed faults takes about three hours.
 
 Unit testbenches
 ----------------
@@ -386,17 +502,26 @@ bitrec       every decision and marker to the sample against a per-sample refere
              last identifier bit and a stuff error mid-frame, back-to-back CAN frames
              at ±3% after an error, CAN at 8 samples per bit across word boundaries,
              LIN breaks of exactly and just under 13 bit periods, a UART restart in
-             mid-frame with its idle wait, restarts from the slot controller
+             mid-frame with its idle wait, restarts from the slot controller, UART
+             glitches after a stop decision that give false starts or merge into the
+             start bit, with three (two) decisions in the stop word and the start and
+             data bit 0 samples worked out by hand
 dec          field-event words of UART, SPI, CAN, LIN and I2C frames with errors,
-             commits mid-frame, resets; I2C bit recovery against a per-sample
-             reference (START and repeated START in one word, STOP after an
-             acknowledged byte, repeated START after an SCL rise, SCL at the floor)
+             commits mid-frame, resets; the CAN frame-start flag on every start
+             of frame, at random on decisions inside frames and on recessive
+             decisions while idle, unflagged dominant decisions after the idle,
+             and flagged starts after less than ten recessive decisions; I2C bit
+             recovery against a per-sample reference (START and repeated START in
+             one word, STOP after an acknowledged byte, repeated START after an
+             SCL rise, SCL at the floor)
 can          the CAN decoder against an independent frame builder and destuffing
              receiver: standard and extended, data and remote frames, DLC 0 to 15,
              stuff bit after the last identifier bit, stuff, CRC, form and ACK
              errors, back-to-back frames with the SOF in the second and third
-             intermission bits, a frame after an error, 1 to DECISION_LANES decisions
-             per word
+             intermission bits, a frame after an error with nine and ten recessive
+             bits before it, the frame-start flag set as bit recovery sets it (a
+             dominant decision after ten recessive ones) and at random on recessive
+             decisions, 1 to DECISION_LANES decisions per word
 tree         comparator decisions and levels, condition fire maps and sources, multi-byte
              AND patterns in one slot and across slots, aborts around the deciding bit,
              the CAN identifier and I2C address formats
@@ -413,12 +538,205 @@ regs         reset values, access types, PSTRB, back-to-back transfers, unmapped
              instance, field ids)
 ===========  ==============================================================================
 
+Formal properties
+-----------------
+
+``make formal`` runs SymbiYosys on one harness per unit in ``dv/formal``. A
+harness holds the unit, a property module that sees only the unit's ports,
+and the input rules of the specification as assumptions. The property
+modules are written from the specification. Each holds its properties twice,
+as immediate assertions for Yosys (``FORMAL`` defined) and as concurrent SVA,
+and ``dv/formal/lvt_sva_bind.sv`` binds the SVA form into every top-level
+simulation of both builds. A proof passes only when sby reports PASS. A
+time-out (600 s of wall time per proof), an error or an undecided result
+fails the target. The target prints the engine, the depth, the result, the
+wall time and the CPU time of every proof.
+
+===  =========  ======  ===============  ==================  ======  ==================================================
+No.  Unit       Param.  Engine           Depth               Result  Property
+===  =========  ======  ===============  ==================  ======  ==================================================
+1    lvt_seq    A       abc pdr          unbounded           pass    one state at a time, as the ports show it: state
+                                                                     in range, no state beside a pseudo-state
+2    lvt_seq    A       abc pdr          unbounded           pass    no trigger unless armed before the word or
+                                                                     re-armed at or before the trigger position, none
+                                                                     after a commit or DISARM, and the arm state
+                                                                     changed only by a commit, DISARM, trigger or
+                                                                     re-arm
+3    lvt_cmp    B       smtbmc yices     depth 8             pass    a completed instance of the selected field gives
+                                                                     exactly one event when it matches and none when it
+                                                                     does not, at most one per instance, each on a lane
+                                                                     of the instance and with its level
+4    lvt_stamp  C       abc pdr          unbounded           pass    one record per accepted trigger, one clock later,
+                                                                     with the timestamp counted from the tags, and the
+                                                                     trigger count, last record and re-arm timestamp
+4    lvt_seq    A       abc pdr          unbounded           pass    the result of a word leaves the sequencer two
+                                                                     clocks after its fire maps (cycles 9 and 11 of the
+                                                                     pipeline table)
+5    lvt_regs   D       smtbmc bitwuzla  k-induction, k = 3  pass    the active set changes only in the clock after a
+                                                                     software commit (MODE included, so a self-test
+                                                                     session's commit keeps it), and every commit
+                                                                     steps the epoch
+5    lvt_regs   D       smtbmc bitwuzla  depth 7             pass    the commit copies the shadows (MODE, HOLDOFF_CTRL
+                                                                     to HOLDOFF_EVENTS, BRANCH of state 0 branch 0,
+                                                                     COUNTER_CTRL and COUNTER_LIMIT 0)
+6    lvt_regs   D       smtbmc bitwuzla  k-induction, k = 3  pass    PREADY low in reset and high after it, no commit,
+                                                                     DISARM or session start in reset, PRDATA 0 outside
+                                                                     a read, PSLVERR only in an access, on every
+                                                                     unmapped address and on no mapped one apart from a
+                                                                     refused CTRL or BIST_CTRL write, commit and DISARM
+                                                                     only from their writes
+6    lvt_regs   D       smtbmc bitwuzla  depth 7             pass    reserved bits read 0, ID reads its value, and the
+                                                                     shadows read back what was written
+7    lvt_seq    A       abc pdr          unbounded           pass    after a trigger with time holdoff, the re-arm
+                                                                     comes in the word of the expiry sample, at its
+                                                                     position, and never earlier
+===  =========  ======  ===============  ==================  ======  ==================================================
+
+Parameters: A is SPC 4, one slot, 2 states, 1 counter, 1 timer and 2
+conditions. B is SPC 4 and 2 lanes. C is SPC 8. D is 4 channels, SPC 8, one
+slot, 2 states, 1 counter, 1 timer and 2 conditions. A depth marks a bounded
+proof and counts clocks from reset. k-induction and abc pdr are unbounded.
+
+The harnesses assume the following, and nothing beyond it is proven:
+
+- ``lvt_seq``: reset in the first clock, no self-test session, a legal
+  configuration that changes only in the clock after a commit, the epoch
+  stepping by one at each commit, and words in order with the current or the
+  previous epoch (two commits in flight are not covered). Timer and holdoff
+  lengths are cut to SPC to 3 SPC, counter limits and holdoff events to 1 to
+  3. Fire maps, sources and tags are free. The re-arm after event holdoff is
+  not covered.
+- ``lvt_cmp``: one configuration per run on a plain field (not ``CAN_ID`` or
+  ``I2C_ADDR``, no error or marker id), the slot idle until its first restart,
+  and words whose lanes form whole instances of up to 4 bits in position order,
+  with markers free.
+- ``lvt_stamp``: results on valid words at positions inside the word.
+- ``lvt_regs``: the APB master keeps the protocol, a session commits or ends
+  only while busy and out of reset, and the status and signature inputs are
+  free. The reset may be asserted in any clock.
+
+Property 1 is only as strong as the ports make it. The sequencer holds its
+state one-hot, but ``state_o`` is the encoded index, so two active states can
+give a legal value. A one-hot state output would let the proof see it.
+
+In simulation the bound modules also check, at the ports of ``lvt_top``, that
+every record leaves 11 clocks after the word that follows its deciding word is
+accepted, with a timestamp inside that deciding word. The comparator checks
+stop from a configuration change, or a word outside the instance rules above,
+until the slot restarts, and follow instances of up to 32 bits. The re-arm
+check stops during a self-test session, whose generator drives the upper
+holdoff bits.
+
+Coverage
+--------
+
+``make coverage`` runs the unit suites and the top-level list of both builds
+once, with Verilator's line coverage (``--coverage-line``) and the covergroups
+(``--coverage-user``) built in, and ``make ci`` does the same in its only test
+pass. Each run writes a coverage file of its own to ``build/coverage`` and adds
+its name to ``build/coverage/expected.list``. ``dv/coverage/report.py`` merges
+the files with ``verilator_coverage --write`` and reports the files of
+``rtl/``. The testbench, the model and the simulator library are not
+instrumented (``dv/coverage/coverage.vlt``).
+
+The counts of a point are summed over instances, builds and runs, per file,
+line, column and kind, so a parameter branch that only one build takes is
+covered by that build. Code that no build elaborates has no point and is not
+counted.
+
+- A line is a source line of a statement block that Verilator counts. It is
+  covered when one of the blocks that hold it ran.
+- A branch is an arm of an ``if``, with the implied ``else`` of an ``if``
+  without one, an item of a ``case``, or an arm of a ``?:``.
+
+We do not use the branch lines of ``verilator_coverage --write-info``, because
+they appear only where a line carries more than one point, and once per
+instance.
+
+The report prints the lines and branches of every file and the total, the
+exclusions with the points each one removed, and every covergroup bin with its
+hits, and it lists the missed lines and branches in
+``build/coverage/uncovered.txt``. It fails below 90% of lines or 90% of
+branches in total, on a covergroup bin with no hit, on a run that left no
+coverage file, on a suite without any file, on a line of a coverage file that
+it cannot parse, and on an exclusion that matches no source line.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``. Each names the file,
+the source lines by a regular expression or a range between two expressions,
+optionally the kind of point, and the reason, so an exclusion follows its
+code when lines move.
+
+The cover points are covergroups in ``dv/tb/lvt_tb_cover.svh``, sampled on the
+testbench side. The configuration groups take every ARM write from the shadow
+image it commits, and count only what the commit uses: slots that are not
+OFF, enabled comparators, enabled branches of the build's states, the
+counters and timers that those branches name, and the qualifiers of enabled
+conditions.
+
+==============  =================================================  ==========================================
+Covergroup      Sampled from                                       Bins
+==============  =================================================  ==========================================
+cg_slot         committed slot settings                            each protocol, UART 5 to 9 data bits, the 5
+                                                                   parities, 1 and 2 stop bits, SPI modes 0 to
+                                                                   3, both bit orders, both CS polarities, SPI
+                                                                   words of 4, 5 to 31 and 32 bits, classic and
+                                                                   enhanced LIN checksums, periods of 8, 9 to
+                                                                   255 and 256 to 65,536 samples, with and
+                                                                   without a fraction
+cg_comparator   committed comparators                              the 4 kinds, standard and extended CAN and
+                                                                   7-bit and 10-bit I2C formats, one or any
+                                                                   occurrence, field widths of 1, 2 to 8, 9 to
+                                                                   31 and 32 bits
+cg_branch       committed branches                                 condition, counter and timeout kinds, no
+                                                                   window, within and after, and the advance,
+                                                                   trigger and restart actions
+cg_limits       committed counters, timers, holdoff and mode       counter limits 1, 2, 3, 4 to 2^24-1 and
+                                                                   2^24, timers of SPC, between and 2^40-1,
+                                                                   event holdoff of 1, between and 2^24, time
+                                                                   holdoff of SPC, between and 2^40-1, single
+                                                                   shot off and on
+cg_front        committed qualifiers, glitch filters and lines     setup/hold and pulse width, the 4 pulse
+                                                                   modes, a margin of 255 and below, a pulse
+                                                                   limit of 2^32-1 and below, glitch length 0,
+                                                                   1 to SPC-1 and SPC, plain and inverted lines
+cg_field        field log of the model, every decoded instance     data fields of each protocol, UART parity,
+                                                                   framing and break errors, SPI CS abort, I2C
+                                                                   START, repeated START and STOP, LIN break and
+                                                                   its 4 errors, CAN stuff, CRC, form and ACK
+                                                                   errors, bit-rate errors, 11 and 29-bit CAN
+                                                                   identifiers, 7 and 10-bit I2C addresses, ACK
+                                                                   and NACK
+cg_decisions    decisions of the model per slot and word           1, 2 and 3 decisions in one word, decisions
+                                                                   at the first and the last sample of a word
+cg_arm          CTRL writes, against the model's arm state         ARM from DISARMED, ARMED, HOLDOFF and DONE,
+                                                                   DISARM from ARMED, HOLDOFF and DONE, ARM
+                                                                   within 4 clocks of a DISARM
+cg_port         sample and trigger ports                           bubbles of 1, 2 and 3 clocks after a valid
+                                                                   word, reset with a word accepted in the
+                                                                   clock before, records at the first and the
+                                                                   last sample of a word, slot, qualifier and
+                                                                   timer sources
+==============  =================================================  ==========================================
+
 Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn once across the
 units, half in control logic, each with the test that should catch it.
 ``make mutants`` applies each to a copy and runs its test.
+
+CI time
+-------
+
+``make ci`` ends with its wall time, the CPU seconds of all its jobs and the
+load average. Each job leaves its wall, user and system seconds in
+``build/logs/*.time``, and each top-level run in
+``build/tb-runs/*.result.time``. The jobs start longest first: the two
+top-level testbench builds and their 2,500-frame random runs, then the unit
+suites, the model, the cross-check, lint, elab and the proofs, and each
+unit's mutant rows once that unit's suite has passed. A top-level run waits
+for z3 at every ``randomize()`` call, so on a loaded machine its wall time
+can be many times its CPU time, and runs are best compared by CPU time.
 
 Planned cases
 -------------

@@ -299,6 +299,7 @@ package lvt_tb_pkg;
     // Non-random results of the channel allocation
     int unsigned channel[NumLines];
     real bus_period_fixed;  // overrides the mismatch when set
+    bit can_gap_data;  // CAN frames of 0x07, 0x87 data bytes
 
     constraint c_proto {
       proto inside {PROTO_OFF, PROTO_UART, PROTO_LIN, PROTO_CAN, PROTO_SPI, PROTO_I2C};
@@ -358,6 +359,14 @@ package lvt_tb_pkg;
         period_frac = 0;
       end
 
+      // One CAN configuration in about fourteen runs 8 samples per bit with
+      // SJW 3 and data bytes that leave ten bits between falling edges.
+      can_gap_data = proto == PROTO_CAN && !long_period && band_roll < 35 && sjw_style >= 8;
+      if (can_gap_data) begin
+        period_int  = 8;
+        period_frac = 0;
+      end
+
       if (sample_style < 8) sample_int = period_int * (25 + sample_share / 2) / 100;
       else sample_int = 1 + longint'(period_int - 1) * sample_share / 100;
       if (sample_int < 1) sample_int = 1;
@@ -365,8 +374,10 @@ package lvt_tb_pkg;
 
       if (sjw_style < 7) sjw = 1 + sjw_roll % ((period_int + 8) / 8);
       else if (sjw_style < 9) sjw = 0;
-      else sjw = period_int - 6;
-      if (sjw + 6 > period_int) sjw = period_int - 6;
+      else sjw = period_int - 5;
+      if (sjw + 5 > period_int) sjw = period_int - 5;
+
+      if (can_gap_data) sjw = 3;
 
       if (period_int < 16) jitter = 0;
       half_max = half_min + half_span;
@@ -2677,6 +2688,8 @@ package lvt_tb_pkg;
   endclass
 
   // ENVIRONMENT
+  `include "lvt_tb_cover.svh"
+
   class lvt_env;
     virtual lvt_tb_if vif;
     lvt_build_t build;
@@ -2688,6 +2701,7 @@ package lvt_tb_pkg;
     lvt_acq_memory acq;
     lvt_bus_gen gens[$];
     lvt_config configuration;
+    lvt_cover cover_points;
 
     longint unsigned clock;
     longint unsigned max_clocks;
@@ -2718,6 +2732,7 @@ package lvt_tb_pkg;
       apb = new(vif);
       scoreboard = new(build);
       acq = new();
+      cover_points = lvt_cover::get(build);
       verbose = $test$plusargs("VERBOSE");
     endfunction
 
@@ -2768,6 +2783,7 @@ package lvt_tb_pkg;
         end
         scoreboard.check_clock(clock, vif.trigger, vif.record);
       end
+      cover_points.clock(in_reset, scoreboard.words, vif.trigger, vif.record, scoreboard.model);
       if (reset_request) begin
         #2;
         vif.rst_ni = 1'b0;
@@ -2822,6 +2838,7 @@ package lvt_tb_pkg;
       if (!req.slverr) image.write({req.addr[11:2], 2'b00}, req.data, req.strb);
       if ({req.addr[11:2], 2'b00} != AddrCtrl || !req.strb[0] || req.slverr) return;
       if (verbose) $display("clock %0d: CTRL write 0x%0h", clock, req.data);
+      cover_points.ctrl(req.data[1:0], scoreboard.model.arm_state(), image, clock);
       if (req.data[1]) begin
         scoreboard.disarm(clock);
         disarms++;
