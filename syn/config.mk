@@ -37,12 +37,20 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 
+# PLACEMENT
+# One free site on each side of every cell. Register banks placed abutted left too few
+# Metal2 access points between neighbouring pins, and the detailed router did not
+# converge on them. At 40% utilization the padded cells stay under the placement density.
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+
 # TIMING
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
 
 # ROUTE AND FILL
+export FASTROUTE_TCL = $(PNR_ROOT)/syn/pnr_fastroute.tcl
 # Decap cells break rule M1.b in the kit's DRC deck, so filling uses fill cells only.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 export NUM_CORES ?= 1

@@ -24,7 +24,7 @@ pnr-%:
 
 # The flow's own make decides which of its steps are out of date. The wall time goes
 # beside the log, and a failed run leaves no status, so the next call runs it again.
-$(PNR_OUT)/%/flow.status: $(SYN_RTL) syn/config.mk syn/pnr.sdc syn/pnr_corners.tcl
+$(PNR_OUT)/%/flow.status: $(SYN_RTL) syn/config.mk syn/pnr.sdc syn/pnr_corners.tcl syn/pnr_fastroute.tcl
 	@mkdir -p $(@D)
 	@rm -f $@
 	@unset MAKEFLAGS MFLAGS; start=$$(date +%s); \
