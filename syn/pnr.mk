@@ -22,11 +22,15 @@ pnr-report:
 pnr-%:
 	@$(MAKE) --no-print-directory $(PNR_OUT)/$*/flow.status; python3 syn/pnr_report.py $(PNR_OUT) $*
 
-# The flow's own make decides which of its steps are out of date. The wall time goes
-# beside the log, and a failed run leaves no status, so the next call runs it again.
+# The flow's own make decides which of its steps are out of date. The wall time and the
+# commit of the sources go beside the log, and a failed run leaves no status, so the next
+# call runs it again.
 $(PNR_OUT)/%/flow.status: $(SYN_RTL) syn/config.mk syn/pnr.sdc syn/pnr_corners.tcl syn/pnr_fastroute.tcl
 	@mkdir -p $(@D)
 	@rm -f $@
+	@commit=$$(git rev-parse --short HEAD 2>/dev/null || echo unknown); \
+	  git diff --quiet HEAD -- rtl syn 2>/dev/null || commit="$$commit+changes"; \
+	  echo $$commit > $(@D)/flow.commit
 	@unset MAKEFLAGS MFLAGS; start=$$(date +%s); \
 	  TMPDIR=/tmp $(call PNR_FLOW,$*) finish > $(@D)/flow.log 2>&1; status=$$?; \
 	  echo $$(( $$(date +%s) - start )) > $(@D)/flow.seconds; \

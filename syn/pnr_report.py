@@ -13,6 +13,7 @@ NETS_LINE = re.compile(r"nets routed (\d+) unrouted (\d+)$")
 CELLS_LINE = re.compile(r"^\s+(\d+)\s+\S+\s+cells$")
 DIE_LINE = re.compile(r"DIEAREA \( (-?\d+) (-?\d+) \) \( (-?\d+) (-?\d+) \) ;")
 UNITS_LINE = re.compile(r"UNITS DISTANCE MICRONS (\d+) ;")
+THREADS_LINE = re.compile(r"\[INFO ORD-0030\] Using (\d+) thread")
 
 
 class Missing(Exception):
@@ -98,6 +99,12 @@ def unit_result(root, unit):
     if cells is None:
         raise Missing(f"{reports}/synth_stat.txt has no cell count")
 
+    threads = THREADS_LINE.search(read(logs / "5_2_route.log"))
+    if threads is None:
+        raise Missing(f"{logs}/5_2_route.log has no thread count")
+    commit_file = work / "flow.commit"
+    commit = commit_file.read_text().strip() if commit_file.is_file() else "-"
+
     route = json.loads(read(logs / "5_2_route.json"))
     drc = int(metric(route, "detailedroute__route__drc_errors", "5_2_route.json"))
     finish = json.loads(read(logs / "6_report.json"))
@@ -118,7 +125,7 @@ def unit_result(root, unit):
     return {
         "cells": cells, "placed": placed, "area": area, "utilization": utilization, "width": width,
         "height": height, "corners": corners, "routed": routed, "unrouted": unrouted,
-        "drc": drc, "seconds": seconds, "paths": paths,
+        "drc": drc, "seconds": seconds, "threads": int(threads[1]), "commit": commit, "paths": paths,
     }
 
 
@@ -132,7 +139,7 @@ def main():
     out = ["Layout of the small build, IHP SG13G2, clock 15.625 ns (64 MHz), corners slow and fast", ""]
     out.append(f"{'unit':8} {'cells':>7} {'placed':>7} {'area um2':>9} {'util':>5} {'die um':>13} "
                f"{'setup slow':>10} {'setup fast':>10} {'hold slow':>9} {'hold fast':>9} "
-               f"{'DRC':>5} {'unrouted':>8} {'minutes':>7}")
+               f"{'DRC':>5} {'unrouted':>8} {'minutes':>7} {'threads':>7} commit")
     results = {}
     for unit in units:
         try:
@@ -147,7 +154,8 @@ def main():
                    f"{result['width']:6.1f}x{result['height']:<6.1f} "
                    f"{slack['slow']['setup_wns']:10.3f} {slack['fast']['setup_wns']:10.3f} "
                    f"{slack['slow']['hold_wns']:9.3f} {slack['fast']['hold_wns']:9.3f} "
-                   f"{result['drc']:5d} {result['unrouted']:8d} {result['seconds'] / 60:7.1f}")
+                   f"{result['drc']:5d} {result['unrouted']:8d} {result['seconds'] / 60:7.1f} "
+                   f"{result['threads']:7d} {result['commit']}")
         if result["cells"] > CELL_LIMIT:
             failures.append(f"{unit}: {result['cells']} cells after synthesis, over {CELL_LIMIT}")
         if result["drc"]:
@@ -163,7 +171,9 @@ def main():
                                     f" the {corner} corner, from {start} to {end}")
     out.append("")
     out.append("Cells are counted after synthesis, placed cells, area and utilization in the final"
-               " layout without fill cells, slack in ns with the final extracted parasitics.")
+               " layout without fill cells, slack in ns with the final extracted parasitics. Threads are those"
+               " of detailed routing, and the commit is that of the sources when the run started"
+               " ('-' where it was not recorded).")
     out.append("result: " + ("FAIL" if failures else "PASS"))
     out.extend(f"  {failure}" for failure in failures)
     print("\n".join(out))
