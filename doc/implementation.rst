@@ -54,6 +54,10 @@ The settings common to every unit are:
   needs, and a placement density of 0.60
 - the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners, hold repaired
   with a margin of 0.2 ns
+- one free site on each side of every cell in global and detailed placement
+- a global routing reserve of 50% on Metal2, 30% on Metal3 and 10% on Metal4
+  and Metal5 (``syn/pnr_fastroute.tcl``), where the platform reserves 5% on
+  every layer
 - fill cells only (``sg13g2_fill_1``, ``sg13g2_fill_2``), because the decap
   cells break rule M1.b of the kit's DRC deck
 - ``PNR_JOBS`` flows at once (3 by default) with ``PNR_CORES`` threads each
@@ -68,6 +72,32 @@ of every unit and fails on a missing file or section, an unparsed line, a
 router DRC violation, an unrouted net, negative slack at either corner, or a
 unit over 40,000 cells.
 
+The cell padding and the routing reserve were added after the first runs of
+``lvt_regs`` and ``lvt_bist`` with one thread each. Global routing had no
+overflow, but it put nearly all wire on Metal2 and Metal3 (38% of their
+capacity used in ``lvt_regs``) and under 3% on Metal4 and Metal5. The cell
+pins are on Metal1 and routing starts at Metal2, so every pin access via lands
+on Metal2. The first pass of the detailed router then left the violations
+below. In ``lvt_regs`` the second pass had cleared fewer than 3,000 of them
+when both runs were stopped in detailed routing after 1.7 and 1.3 hours.
+
+==============================  ==========  ==========
+First detailed routing pass     lvt_regs    lvt_bist
+==============================  ==========  ==========
+Metal2 shorts                   13,721      4,837
+Metal2 spacing                  9,068       5,760
+Other layers and types          5,003       2,139
+Total                           27,792      12,736
+==============================  ==========  ==========
+
+We read these as pin access conflicts on Metal2 rather than a lack of
+tracks. The padding leaves room between neighbouring pins, and the reserve
+moves long wires to Metal4 and Metal5. With both settings, global routing of
+``lvt_regs`` used 14% and 11% of Metal4 and Metal5, its Metal2 demand fell
+from 89,848 to 61,334 track segments, and the first detailed pass left 9,988
+violations. ``lvt_stamp`` and ``lvt_front`` had already passed without either
+setting and were not laid out again.
+
 Constraints
 -----------
 
@@ -75,14 +105,14 @@ One SDC serves every unit and the top. Every input except ``clk_i`` comes
 from a flop on the same clock and every output goes to one, so each side
 gets a fifth of the period. No path is excepted.
 
-=======================  ==========  ==========
-Item                     Maximum     Minimum
-=======================  ==========  ==========
-Input delay              3.125 ns    0.1 ns
-Output delay             3.125 ns    0.0 ns
-Input drive              ``sg13g2_buf_4``
-Output load              6 fF
-=======================  ==========  ==========
+=======================  ================  ================
+Item                     Maximum           Minimum
+=======================  ================  ================
+Input delay              3.125 ns          0.1 ns
+Output delay             3.125 ns          0.0 ns
+Input drive              ``sg13g2_buf_4``  ``sg13g2_buf_4``
+Output load              6 fF              6 fF
+=======================  ================  ================
 
 ``rst_ni`` is timed as data. Inside the top each unit receives it from the
 reset synchronizer flop, so its deassertion has a real recovery and removal
@@ -101,32 +131,59 @@ Results
 -------
 
 The figures come from ``make pnr-report`` after each unit's own ``make
-pnr-<unit>`` run on a shared machine, so the wall times are long
-(``lvt_stamp`` alone with two threads, the other units three at once with one
-thread each). Cells are counted after the flow's synthesis,
-and placed cells, area and utilization in the final layout without fill
-cells. Slack is in ns with the parasitics that the flow extracted.
+pnr-<unit>`` run on a shared machine, at nice 10 and with several other
+builds beside it, so the wall times are long. Cells are counted after the
+flow's synthesis, and placed cells, area and utilization in the final layout
+without fill cells. Slack is in ns with the parasitics that the flow
+extracted. Threads are those of the flow, and the RTL column gives the last
+commit that changed ``rtl/`` before the run started.
 
-==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======
-Unit        Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes
-==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======
-lvt_stamp   1,014   1,313   21,620      0.49   252.9 x 252.9  8.593       10.936      0.448      0.191      0    0         31
-==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======
+==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
+Unit        Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads  RTL
+==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
+lvt_stamp   1,014   1,313   21,620      0.49   252.9 x 252.9  8.593       10.936      0.448      0.191      0    0         31       2        004cde7
+lvt_front   6,131   6,421   86,701      0.43   490.4 x 490.4  8.704       11.022      0.462      0.191      0    0         149      1        004cde7
+lvt_regs    13,240  16,035  296,052     0.45   854.4 x 854.4  1.537       6.288       0.465      0.192      0    0         159      2        d614503
+lvt_bist    12,125  15,312  238,138     0.48   747.7 x 747.7  1.656       8.201       0.465      0.192      0    0         165      2        d614503
+==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 
-``lvt_stamp`` meets every target. Its worst setup path at the slow corner is
-the recovery check of ``rst_ni`` into the record flops, and the input paths
-carry hold buffers for the pessimistic minimum input delay.
+``lvt_stamp`` and ``lvt_front`` meet every target. They ran before the cell
+padding and the routing reserve were added, and their RTL has not changed
+since. The worst setup path of ``lvt_stamp`` at the slow corner is the
+recovery check of ``rst_ni`` into the record flops, and the input paths of
+both units carry hold buffers for the pessimistic minimum input delay.
 
-The layouts of ``lvt_front``, ``lvt_regs``, ``lvt_bist``, ``lvt_tree``,
-``lvt_seq`` and ``lvt_slot`` had not finished when this note was written, so
-they have no row yet. Before detailed routing, global routing gave
-``lvt_regs`` 1.41 ns of setup slack (the ``rst_ni`` recovery path through a
-chain of resizer buffers) and 0.20 ns of hold slack with no congestion
-overflow, and ``lvt_front`` 8.18 ns and 0.21 ns. The first pass of the
-detailed router left 25,256 violations in ``lvt_regs`` (2,039 pins on its
-edges) and about 2,500 in ``lvt_front``, which the later passes must clear.
-``lvt_slot`` runs on the bit
-recovery as it stands, for findings only, since that logic is being rebuilt.
+``lvt_regs``, ``lvt_bist``, ``lvt_tree``, ``lvt_seq`` and ``lvt_slot`` run on
+the RTL of commit d614503. The self-test observation points that are being
+added to ``lvt_tree``, ``lvt_seq`` and ``lvt_bist`` are not in it, so those
+three units must be laid out again once they land.
+
+``lvt_regs`` and ``lvt_bist`` meet every target with the padding and the
+reserve. Both ran at once, so each had two of the four threads. The detailed
+router needed about 104 minutes for each and converged as follows.
+
+===========  =======  ======  ======  ======  ======  ======  ======
+Unit         Pass 1   2       3       4       5       6       7
+===========  =======  ======  ======  ======  ======  ======  ======
+lvt_regs     9,988    3,056   2,656   63      0
+lvt_bist     6,898    1,766   1,589   29      2       2       0
+===========  =======  ======  ======  ======  ======  ======  ======
+
+Antenna repair then inserted 4 diodes in ``lvt_regs`` and 6 in ``lvt_bist``,
+and the router closed again with no violation.
+
+The worst setup path of ``lvt_regs`` at the slow corner is the APB read from
+``paddr_i[5]`` through the read multiplexer to ``prdata_o[23]``. It goes from
+input to output, so it spends the budgets of both sides. In ``lvt_bist`` it
+runs from the field-event generator flop ``g_slot[0].u_field.gen_q[12]`` to
+``fe_gen_lane_o[60]``. The worst hold path of both units at the fast corner
+is a register that holds its own value.
+
+The layouts of ``lvt_tree`` and ``lvt_seq`` (one thread each) and of
+``lvt_slot`` (two threads) were still running when this note was written, so
+they have no row yet. ``lvt_slot`` runs on the bit recovery as it stands.
+That logic had negative setup slack at the slow corner in the synthesis of
+the large build, so its row is a finding either way.
 
 Synthesis of the large build
 ----------------------------
@@ -208,6 +265,9 @@ Not run
 
 - KLayout DRC and LVS of the layouts. The router's own DRC is the only
   physical check.
+- ``lvt_tree``, ``lvt_seq`` and ``lvt_slot`` have not finished layout.
+- ``lvt_stamp`` and ``lvt_front`` were not laid out again with the cell
+  padding and the routing reserve.
 - The top level glue of the small build (``lvt_top``, 1,299 cells, and
   ``lvt_rst_sync``) is not laid out, and no layout of the whole small top
   exists.
