@@ -94,9 +94,9 @@ We read these as pin access conflicts on Metal2 rather than a lack of
 tracks. The padding leaves room between neighbouring pins, and the reserve
 moves long wires to Metal4 and Metal5. With both settings, global routing of
 ``lvt_regs`` used 14% and 11% of Metal4 and Metal5, its Metal2 demand fell
-from 89,848 to 61,334 track segments, and the first detailed pass left 9,988
-violations. ``lvt_stamp`` and ``lvt_front`` had already passed without either
-setting and were not laid out again.
+from 89,848 to 61,334 (in the global router's units), and the first detailed
+pass left 9,988 violations. ``lvt_stamp`` and ``lvt_front`` had already passed
+without either setting and were not laid out again.
 
 Constraints
 -----------
