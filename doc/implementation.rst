@@ -185,6 +185,13 @@ they have no row yet. ``lvt_slot`` runs on the bit recovery as it stands.
 That logic had negative setup slack at the slow corner in the synthesis of
 the large build, so its row is a finding either way.
 
+The flow's synthesis of ``lvt_slot`` at commit d614503 gives 47,103 cells
+(569,194 µm², of which 8,661 are ``sg13g2_buf_1``), against 23,183 in the
+table above, which predates the rebuilt bit recovery. That is over the 40,000
+cells that one layout run may take, so ``make pnr-report`` will fail the unit
+on its size whatever the routing gives. Its layout was left running for the
+timing and routing findings.
+
 Synthesis of the large build
 ----------------------------
 
