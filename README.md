@@ -79,9 +79,9 @@ against the reference model.
   and an interrupt.
 - A self-test with SLOT and TREE sessions (LFSR line and field generators,
   the field-event register as a BILBO, a 96-bit record MISR), observation
-  points in the sequencer folded into the record MISR input, and
-  deterministic mask sets in every second 512-word period. Its signatures
-  equal the model's.
+  points in the sequencer and the comparators folded into the record MISR
+  input, and deterministic mask sets in every second 512-word period. Its
+  signatures equal the model's.
 
 ## Measured results
 
@@ -93,43 +93,52 @@ against the reference model.
 | Frames missed at minimum gap with holdoff of SPC samples | none | none (`holdoff_gap`) | `make test` |
 | Random frames agreeing with the model | 5,000 per protocol and build | 5,000 per protocol and build, over two seeds (`uart_random`, `spi_random`, `can_random`, `lin_random`, `i2c_random`) | `make test` |
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 per protocol | `make xcheck` |
-| Line and branch coverage of `rtl/` | 90% each, every cover bin hit | 99.6% of lines and 99.3% of branches, 142 of 142 bins hit (see Known issues) | `make coverage`, `make ci` |
+| Line and branch coverage of `rtl/` | 90% each, every cover bin hit | 99.6% of lines and 99.3% of branches, 142 of 142 bins hit, on the version before this one (see Known issues) | `make coverage`, `make ci` |
 | Formal proofs at small sizes | every proof passes | 5 of 5 (3 unbounded, 2 bounded at depths 7 and 8) | `make formal`, `make ci` |
-| Mutants | every one killed or proved equivalent | 41 killed, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows (see `dv/mutants/results.md`) | `make mutants`, `make ci` |
-| Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks | at least 90% | 62.3% on a uniform sample of 8,192 of 701,121 collapsed faults (95% interval 61.2% to 63.3%), `lvt_seq` 64.2%, `lvt_tree` 59.9%; missed | `make bist-coverage` |
-| 64 MHz at the slow corner before placement, 1.56 ns kept for wires | no unit below 1.56 ns | missed in `lvt_slot` and `lvt_seq` (table below) | `make synth-unit` |
-| Layout of the small build, unit by unit | routed, no DRC, no negative slack at either corner | `lvt_stamp` and `lvt_front` pass; the other units are not laid out (see Known issues) | `make pnr` |
+| Mutants | every one killed or proved equivalent | 41 killed, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows (see `dv/mutants/results.md` and Known issues) | `make mutants`, `make ci` |
+| Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks | at least 90% | 63.9% on a uniform sample of 8,192 of this version's 782,873 collapsed faults (95% interval 62.8% to 64.9%), `lvt_seq` 65.0%, `lvt_tree` 62.0%; 61.9% of all 701,121 collapsed faults of the version before; missed | `make bist-coverage` |
+| 64 MHz at the slow corner before placement, 1.56 ns kept for wires | no unit below 1.56 ns | missed in `lvt_slot` (bit recovery), every other unit meets it (table below) | `make synth-unit` |
+| Layout of the small build, unit by unit | routed, no DRC, no negative slack at either corner | `lvt_stamp`, `lvt_front`, `lvt_regs` and `lvt_bist` pass (table in `doc/implementation.rst`); `lvt_tree`, `lvt_seq` and `lvt_slot` are not finished (see Known issues) | `make pnr` |
 | Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes, two records checked | `make gls` |
 
 `make synth-unit` times each unit alone with the large build's parameters
 (Yosys with the slang front end, IHP SG13G2 cells, OpenSTA without
-placement, slow corner, 15.625 ns clock). The `lvt_slot` and bit recovery
-rows are from this version. The `lvt_seq` and `lvt_bist` rows are from the
-test points before the condition maps joined the observation fold, and
-`lvt_tree` is unchanged since its row. `lvt_regs` is from before the
+placement, slow corner, 15.625 ns clock). The `lvt_seq`, `lvt_tree` and
+`lvt_bist` rows are from this version's RTL of those units. `lvt_slot` and
+bit recovery are unchanged since their rows, `lvt_regs` is from before the
 one-line change to its MODE copy, and `lvt_front` from an earlier version.
 
 | Unit | Cells | Setup slack, slow (ns) |
 | --- | --- | --- |
 | lvt_slot (bit recovery, decoders, field-event register) | 51,752 | -0.990 |
 | bit recovery inside one slot | 46,252 | |
-| lvt_seq | 85,515 | 0.608 |
-| lvt_tree | 64,265 | 4.400 |
-| lvt_bist | 24,631 | 2.225 |
+| lvt_seq | 108,218 | 2.217 |
+| lvt_tree | 64,199 | 4.501 |
+| lvt_bist | 25,925 | 2.095 |
 | lvt_regs | 22,083 | 6.686 |
 | lvt_front | 21,067 | 8.897 |
 
-Hold slack is at least 0.107 ns at the fast corner in every unit. `make synth` times
-the whole large build. Its last run, on the bit recovery before the rebuild,
-gave 441,744 cells and -0.387 ns in `lvt_bitrec` (old loop), with every
-other unit positive and `lvt_seq` at 1.460 ns. It takes about 2.5 hours and
-was not run again on this version.
+Hold slack is at least 0.107 ns at the fast corner in every unit. `make synth`
+times the whole large build in about 2 hours. Its last run was on the version
+before this one (before the comparator and entry-count observation points and
+the sequencer's per-state first step): 428,554 cells, -3.054 ns in
+`lvt_bitrec` (see Known issues), `lvt_seq` 1.319 ns and every other unit
+above 1.56 ns.
 
-The self-test figure comes from `make bist-coverage
-BIST_COV_ARGS="--sample 8192 --sample-seed 3"`, and `make bist-coverage`
-alone runs every collapsed fault (about 4.4 hours on one core, see the test
-plan). Before the test points of this version the same sample size gave
-37.3%.
+The self-test figures come from `make bist-coverage`, which simulates every
+collapsed fault, and from `make bist-coverage BIST_COV_ARGS="--sample 8192
+--sample-seed 3"` for the sample. The full run on the version before this
+one took 6,667 s with 3 jobs (8,130 s of CPU, 86 faults per CPU second) on a
+loaded machine, and gave 433,994 of 701,121 faults detected. Its last step,
+a check that every fault belongs to `lvt_tree` or `lvt_seq`, failed on
+wires from unit ports to wrapper gates, so it printed per-instance rather
+than per-unit figures (`u_seq` 63.9%, `u_tree` with its comparators 59.4%,
+5,492 faults on such wires not counted in either). The check now takes the
+unit from the wire name, and the sample run of this version passed it. The
+full run of this version was not made, because the session did not have
+the time left. Before the observation points the same sample size gave
+37.3%, and 62.3% before the comparator state and the entry counts joined
+them.
 
 ## Running
 
@@ -173,32 +182,40 @@ built yet, with its reason.
   the three registered tables hold about 3,100 flip-flops. Narrower entries
   and a lookup of the next step's entry for each outcome in parallel are
   the next things to try.
-- `lvt_seq` has 0.608 ns of setup slack before placement, below the 1.56 ns
-  kept for wires. The observation points cost 0.414 ns (1.022 ns before),
-  although the worst path is the same step chain and a version without the
-  step taps gave 0.610 ns. The cause was not isolated.
-- The self-test misses its 90% stuck-at target. A uniform sample of 8,192 of the 701,121 collapsed faults (`make
-  bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"`) gives 62.3%
-  (95% interval 61.2% to 63.3%), with `lvt_seq` at 64.2% and `lvt_tree` at
-  59.9%, up from 37.3% before the observation points and mask sets. Most of
-  the undetected faults are in the comparators and in the adders and
-  compares of the counters and timers (`build/bist_coverage/undetected.tsv`
-  lists them). The full run of
-  every collapsed fault was started but stopped unfinished, because at this
-  machine's load it needed several more hours. The test points lack two
-  parts of the plan: control points inside the counters and timers (their
-  high bits come only through the masked configuration) and observation of
-  the comparators' running compare state, which hold most of the
-  undetected faults of `lvt_tree`.
-- Layout (`make pnr`) passed for `lvt_stamp` and `lvt_front` only. The
-  detailed routing of `lvt_regs` and `lvt_bist`, on one thread each, was
-  stopped after 1.7 and 1.3 hours with 25,290 and 12,736 violations left in
-  its current pass, and `lvt_slot`, `lvt_tree` and `lvt_seq` were not
-  started. Those runs used the self-test and register RTL from before this
-  version's test points. KLayout DRC and LVS were not run.
-- `make synth` (whole large build) last ran on the bit recovery before the
-  rebuild: 441,744 cells, -0.387 ns in `lvt_bitrec`, 1.460 ns in `lvt_seq`,
-  every other unit positive. It takes about 2.5 hours and was not run again.
+- In the whole large build (`make synth`, version before this one) the
+  worst path runs from `penable_i` through the disarm decode and the slot
+  restart into the bit recovery tables of slot 2, 65 cells and -3.054 ns.
+  A DISARM or commit write restarts the slots in the clock of the write, so
+  this path joins the APB input budget to the bit recovery tables. A
+  register on the slot restart, with the commit timing checked against the
+  specification, is the likely fix and was not tried.
+- The self-test misses its 90% stuck-at target after two rounds of test
+  points. This version gives 63.9% on a uniform sample of 8,192 of its
+  782,873 collapsed faults (95% interval 62.8% to 64.9%, `lvt_seq` 65.0%,
+  `lvt_tree` 62.0%), and the full run of every collapsed fault of the
+  version before gave 61.9%. The largest undetected groups in this
+  version's sample, as a share of all faults, are the comparators (9.0%),
+  the first-branch table of the sequencer (5.6%), the counters, timers and
+  holdoff (4.4%), the per-state copies of the first step that the timing
+  fix added (3.7%), the sequencer's step chain (2.6%), the comparator
+  configuration inputs (2.0%) and the conditions (1.9%). About half of the
+  comparators of a random period select an error, marker or format field
+  that no generated lane carries, so their state observes nothing, and the
+  counters and timers still have no control points inside them (their high
+  bits come only through the masked configuration). Those two are the next
+  things to build. `build/bist_coverage/undetected.tsv` lists every
+  undetected fault of a run.
+- Layout (`make pnr`) passed for `lvt_stamp`, `lvt_front`, `lvt_regs` and
+  `lvt_bist` of the small build: every net routed, no router DRC violation,
+  and positive setup and hold slack at both corners (`lvt_regs` has the
+  least, 1.537 ns of setup at the slow corner). They ran on the RTL before
+  this version's comparator and entry-count points, and `lvt_stamp` and
+  `lvt_front` before the routing reserves that `syn/config.mk` now sets.
+  `lvt_tree` (18,512 cells) and `lvt_seq` (18,381 cells) were stopped in
+  global routing unfinished, and `lvt_slot` came out of the flow's
+  synthesis with 47,103 cells, past the 40,000 at which a block is laid
+  out in parts, so it would need splitting into bit recovery and decoders.
+  KLayout DRC and LVS were not run.
 - `make gls` simulates the whole small build as the flow synthesizes it,
   not a netlist from layout, because the units are laid out separately.
 - The formal proofs see the sequencer state only as `state_o`, an encoded
@@ -223,13 +240,9 @@ built yet, with its reason.
   than SPC samples.
 - The per-landing top-level tests reach 65,536 samples per bit. Frames at
   exactly 2^24 run in the bitrec unit test and in `make test-long`.
-- `bist_start_record` fails in both builds. A record due in the clock
-  right after the `BIST_CTRL.START` write still leaves on `trigger_o` and
-  `record_o` during the session, although the session's commit must drop
-  every word in flight. This is a bug of the design.
-- `snapshot_stage` of the large build has not been run against the
-  specification's clock for the live words (`u + 11`) and stays in
-  `dv/tests/tests_known.list` until it is. The small build passes.
+- The top-level testbench does not model write-1-to-clear writes to
+  `ERROR`, so a test that clears it must call the model's `clear_errors`
+  itself or its final `OVERRUN` check compares against a stale bit.
 - sigrok-cli's can decoder checks neither CRC nor stuffing, so CAN CRC and
   stuff errors are compared with the generated stream only.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
