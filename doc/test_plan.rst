@@ -599,8 +599,15 @@ the faults:
 
 Every collapsed fault is simulated by default. ``BIST_COV_ARGS="--sample N"``
 takes a uniform sample instead, and ``BIST_COV_JOBS`` sets the forked
-workers. At about 65 faults a second on four loaded cores, a full run of the
-701,121 collapsed faults takes about three hours.
+workers. The full run of the 701,121 collapsed faults of the version before
+the comparator and entry-count points took 6,667 s with 3 jobs (8,130 s of
+CPU) on a machine at a load average of 13 to 30. The netlist of this version
+has 782,873 collapsed faults, and a sample of 8,192 took 416 s with 3 jobs
+beside the 192-fault kernel check.
+
+A fault on a wire from a unit port to a wrapper gate has no named cell on
+either end. Its unit comes from the wire name, and a fault that still maps
+to neither unit fails the run.
 
 Unit testbenches
 ----------------

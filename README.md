@@ -163,8 +163,9 @@ OpenROAD flow with the IHP kit must be on the machine.
 | `make gls` | the Icarus test of the synthesized small build (not in CI) |
 | `make bist-coverage` | stuck-at fault simulation of the TREE session, every collapsed fault (not in CI) |
 
-`make ci` took 4,098 s of wall time with 8 jobs and 14,397 s of CPU in its last run here, on a machine shared with other work (load average 12 to 20). The known failing tests are in
-`dv/tests/tests_known.list` with their reasons.
+`make ci` ends with its wall and CPU time (see Known issues for the last
+figures). Known failing tests go in `dv/tests/tests_known.list` with their
+reasons, and it holds none in this version.
 
 ## Known issues
 
@@ -197,7 +198,7 @@ built yet, with its reason.
   version's sample, as a share of all faults, are the comparators (9.0%),
   the first-branch table of the sequencer (5.6%), the counters, timers and
   holdoff (4.4%), the per-state copies of the first step that the timing
-  fix added (3.7%), the sequencer's step chain (2.6%), the comparator
+  fix added (3.7%), the sequencer's step chain (2.6%), the tree's
   configuration inputs (2.0%) and the conditions (1.9%). About half of the
   comparators of a random period select an error, marker or format field
   that no generated lane carries, so their state observes nothing, and the
@@ -247,12 +248,17 @@ built yet, with its reason.
   stuff errors are compared with the generated stream only.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
   of about four seconds of samples.
-- `make ci` needs about 14,400 s of CPU with coverage on (4,098 s of wall
-  time with 8 jobs on a shared, loaded machine), against the half-hour aim.
-  Line and branch coverage doubles the CPU time of the top-level runs, which
-  are 60% of the total, and half of the bit recovery suite is the compile of
-  its testbench's inlined `initial` block (see the test plan's CI time). On a
-  machine with 2 cores it would come near the 120-minute limit of `.ci/run`
-  or pass it, and that time has not been measured. The coverage figures are
-  from that run, in which the decoder unit runs failed on their own old CAN
-  rule and wrote no coverage file; they pass since.
+- `make ci` misses its time aims. Its last complete run took 4,098 s of
+  wall time with 8 jobs and 14,397 s of CPU on a loaded machine, against
+  half an hour. From that CPU figure a run on 2 free cores needs at least
+  6,850 s (about 114 minutes) plus the solver time of the random runs,
+  which the shell's timer does not count, so it would reach the
+  120-minute limit of `.ci/run`. Neither time was measured on this
+  version: an 8-job run and a run pinned to 2 cores were both stopped
+  unfinished at a load average of 18 to 31. Coverage doubles the CPU time
+  of the top-level runs, which are 60% to 70% of the total, and half of
+  the bit recovery suite is the compile of its testbench's inlined
+  `initial` block (see the test plan's CI time). Mutant rows now reuse
+  their baseline's compiled files, which cut their build time by about
+  half. The coverage figures are from the version before this one, in
+  which the decoder unit runs wrote no coverage file.
