@@ -97,7 +97,7 @@ against the reference model.
 | Formal proofs at small sizes | every proof passes | 5 of 5 (3 unbounded, 2 bounded at depths 7 and 8) | `make formal`, `make ci` |
 | Mutants | every one killed or proved equivalent | 41 killed, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows (see `dv/mutants/results.md` and Known issues) | `make mutants`, `make ci` |
 | Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks | at least 90% | 63.9% on a uniform sample of 8,192 of this version's 782,873 collapsed faults (95% interval 62.8% to 64.9%), `lvt_seq` 65.0%, `lvt_tree` 62.0%; 61.9% of all 701,121 collapsed faults of the version before; missed | `make bist-coverage` |
-| 64 MHz at the slow corner before placement, 1.56 ns kept for wires | no unit below 1.56 ns | missed in `lvt_slot` (bit recovery), every other unit meets it (table below) | `make synth-unit` |
+| 64 MHz at the slow corner before placement, 1.56 ns kept for wires | no unit below 1.56 ns | missed in `lvt_slot` (bit recovery), every other unit of the table meets it | `make synth-unit` |
 | Layout of the small build, unit by unit | routed, no DRC, no negative slack at either corner | `lvt_stamp`, `lvt_front`, `lvt_regs` and `lvt_bist` pass (table in `doc/implementation.rst`); `lvt_tree`, `lvt_seq` and `lvt_slot` are not finished (see Known issues) | `make pnr` |
 | Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes, two records checked | `make gls` |
 
@@ -206,8 +206,9 @@ built yet, with its reason.
   bits come only through the masked configuration). Those two are the next
   things to build. `build/bist_coverage/undetected.tsv` lists every
   undetected fault of a run.
-- Layout (`make pnr`) passed for `lvt_stamp`, `lvt_front`, `lvt_regs` and
-  `lvt_bist` of the small build: every net routed, no router DRC violation,
+- Layout (`make pnr`) passed for `lvt_stamp` (1,014 cells), `lvt_front`
+  (6,131), `lvt_regs` (13,240) and `lvt_bist` (12,125) of the small build,
+  each as its own block: every net routed, no router DRC violation,
   and positive setup and hold slack at both corners (`lvt_regs` has the
   least, 1.537 ns of setup at the slow corner). They ran on the RTL before
   this version's comparator and entry-count points, and `lvt_stamp` and
