@@ -218,6 +218,14 @@ built yet, with its reason.
   synthesis with 47,103 cells, past the 40,000 at which a block is laid
   out in parts, so it would need splitting into bit recovery and decoders.
   KLayout DRC and LVS were not run.
+- Each unit's layout times its ports against the budget of `syn/pnr.sdc`
+  only. The path from the self-test field generators of `lvt_bist` into
+  `lvt_tree` (1.656 ns of slack at the `lvt_bist` output in its layout) is
+  timed across the two units only before placement, by `make synth-small`.
+- `syn/synth.tcl` gives ABC the whole 15.625 ns period as its delay target,
+  so ABC stops improving a path once its own estimate is under the period,
+  and the 1.56 ns kept for wires is met or missed by the mapping as it
+  falls. This may be why the slack of an unchanged unit moved between runs.
 - `make gls` simulates the whole small build as the flow synthesizes it,
   not a netlist from layout, because the units are laid out separately.
 - The formal proofs see the sequencer state only as `state_o`, an encoded
