@@ -93,9 +93,9 @@ against the reference model.
 | Frames missed at minimum gap with holdoff of SPC samples | none | none (`holdoff_gap`) | `make test` |
 | Random frames agreeing with the model | 5,000 per protocol and build | 5,000 per protocol and build, over two seeds (`uart_random`, `spi_random`, `can_random`, `lin_random`, `i2c_random`) | `make test` |
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 per protocol | `make xcheck` |
-| Line and branch coverage of `rtl/` | 90% each, every cover bin hit | 99.6% of lines and 99.3% of branches, 142 of 142 bins hit, on the version before this one (see Known issues) | `make coverage`, `make ci` |
+| Line and branch coverage of `rtl/` | 90% each, every cover bin hit | 99.6% of lines and 99.2% of branches over 190 unit and top-level runs, 142 of 142 bins hit (exclusions in `dv/coverage/exclusions.txt`) | `make coverage`, `make ci` |
 | Formal proofs at small sizes | every proof passes | 5 of 5 (3 unbounded, 2 bounded at depths 7 and 8) | `make formal`, `make ci` |
-| Mutants | every one killed or proved equivalent | 41 killed, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows (see `dv/mutants/results.md` and Known issues) | `make mutants`, `make ci` |
+| Mutants | every one killed or proved equivalent | 41 killed, 0 survived, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows, in one `make ci` of this version (see Known issues) | `make mutants`, `make ci` |
 | Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks | at least 90% | 63.9% on a uniform sample of 8,192 of this version's 782,873 collapsed faults (95% interval 62.8% to 64.9%), `lvt_seq` 65.0%, `lvt_tree` 62.0%; 61.9% of all 701,121 collapsed faults of the version before; missed | `make bist-coverage` |
 | 64 MHz at the slow corner before placement, 1.56 ns kept for wires | no unit below 1.56 ns | missed in `lvt_slot` (bit recovery), every other unit of the table meets it | `make synth-unit` |
 | Layout of the small build, unit by unit | routed, no DRC, no negative slack at either corner | `lvt_stamp`, `lvt_front`, `lvt_regs` and `lvt_bist` pass (table in `doc/implementation.rst`); `lvt_tree`, `lvt_seq` and `lvt_slot` are not finished (see Known issues) | `make pnr` |
@@ -236,8 +236,7 @@ built yet, with its reason.
 - Two mutant rows are waived (m39 and m58, both read as equivalent but not
   proved; reasons in `dv/mutants/waived.tsv`), and 15 rows have lost their
   line to rewrites and stay in the table with replacements drawn from their
-  files. The rows were judged in several passes on the way to this version
-  (`dv/mutants/results.md` gives each row's commit), not in one run.
+  files.
 - The comparator area was not reduced. A version with per-weight tables of
   A and B was larger (67,077 cells against 63,480 for `lvt_tree`).
 - CAN follows back-to-back frames at 3% only inside the envelope that the
@@ -257,17 +256,14 @@ built yet, with its reason.
   stuff errors are compared with the generated stream only.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a pulse
   of about four seconds of samples.
-- `make ci` misses its time aims. Its last complete run took 4,098 s of
-  wall time with 8 jobs and 14,397 s of CPU on a loaded machine, against
-  half an hour. From that CPU figure a run on 2 free cores needs at least
-  6,850 s (about 114 minutes) plus the solver time of the random runs,
-  which the shell's timer does not count, so it would reach the
-  120-minute limit of `.ci/run`. Neither time was measured on this
-  version: an 8-job run and a run pinned to 2 cores were both stopped
-  unfinished at a load average of 18 to 31. Coverage doubles the CPU time
-  of the top-level runs, which are 60% to 70% of the total, and half of
-  the bit recovery suite is the compile of its testbench's inlined
-  `initial` block (see the test plan's CI time). Mutant rows now reuse
-  their baseline's compiled files, which cut their build time by about
-  half. The coverage figures are from the version before this one, in
-  which the decoder unit runs wrote no coverage file.
+- `make ci` misses its time aims. On this version it took 3,458 s of wall
+  time with 8 jobs and 15,278 s of CPU (`.ci/run` on a clean clone, load
+  average 9 to 27 while it ran), against half an hour. On 2 free cores the
+  same CPU needs at least 7,640 s (127 minutes) plus the solver time of the
+  random runs, which the shell's timer does not count, so it would pass the
+  120-minute limit of `.ci/run`. That 2-core figure is a projection: a run
+  pinned to 2 cores was stopped unfinished. Coverage doubles the CPU time
+  of the top-level runs, which are 60% to 70% of the total, and half of the
+  bit recovery suite is the compile of its testbench's inlined `initial`
+  block (see the test plan's CI time). Mutant rows now reuse their
+  baseline's compiled files, which cut their build time by about half.
