@@ -4,8 +4,8 @@ Implementation
 The block is built for IHP SG13G2 with the stock OpenROAD flow scripts at one
 64 MHz clock (15.625 ns). The large build is synthesized and timed as a whole
 but not laid out. The small build is laid out unit by unit, because the whole
-small top has 106,949 cells after synthesis (``make synth-small``) and every
-unit on its own stays under the 40,000 cells that one layout run may take.
+small top has 106,949 cells after synthesis (``make synth-small``), far over
+the 40,000 cells that one layout run may take.
 
 Units and sizes
 ---------------
@@ -14,7 +14,9 @@ Units and sizes
 keeps each unit as its own level. The table gives its cells and the worst
 setup slack of each unit's endpoints at the slow corner before placement.
 The slot row adds up bit recovery, both decoders and the field-event register
-of one slot.
+of one slot. The run was made on the RTL of commit 004cde7, before the
+rebuilt bit recovery loop and the self-test test points, and was not repeated
+on this version.
 
 ===========  =======  ==============  ======================
 Unit         Cells    Area (µm²)      Setup slack, slow (ns)
@@ -31,7 +33,54 @@ whole top    106,949  1,430,501       3.503
 ===========  =======  ==============  ======================
 
 Every unit is laid out on its own with the small build's parameters. The top
-glue (``lvt_top`` and ``lvt_rst_sync``) is not laid out.
+glue (``lvt_top`` and ``lvt_rst_sync``) is not laid out. On that RTL every unit
+stayed under 40,000 cells. The rebuilt bit recovery takes ``lvt_slot`` past
+the limit (see Results).
+
+Unit timing
+-----------
+
+``make synth-unit`` synthesizes and times each unit alone with the large
+build's parameters (Yosys with the slang front end, IHP SG13G2 cells, OpenSTA
+without placement, slow corner, 15.625 ns clock). Every unit must keep
+1.56 ns of setup slack for wires. The ``lvt_seq``, ``lvt_tree`` and
+``lvt_bist`` rows are from this version's RTL of those units. ``lvt_slot``
+and bit recovery are unchanged since their rows, ``lvt_regs`` is from before
+the one-line change to its MODE copy (commit d614503), and ``lvt_front`` is
+from an earlier version.
+
+=========================================================  =======  ======================
+Unit                                                       Cells    Setup slack, slow (ns)
+=========================================================  =======  ======================
+lvt_slot (bit recovery, decoders, field-event register)    51,752   -0.990
+bit recovery inside one slot                               46,252
+lvt_seq                                                    108,218  2.217
+lvt_tree                                                   64,199   4.501
+lvt_bist                                                   25,925   2.095
+lvt_regs                                                   22,083   6.686
+lvt_front                                                  21,067   8.897
+=========================================================  =======  ======================
+
+Hold slack is at least 0.107 ns at the fast corner in every unit.
+
+Bit recovery misses the target in both slack and size. The loop was rebuilt
+on tabulated steps, and its worst path runs from ``u_nco.mode_q`` to
+``u_nco.point_q[7]`` through 71 cells and the three chained steps. Its
+46,252 cells per slot are over the 20,000 that the rebuilt loop aimed at.
+The best of four synthesis runs of this structure gave -0.732 ns, on a
+version with two faults that were fixed later, and the loop before the
+rebuild had -0.412 ns with 50,742 cells. Each step still compares 8-bit
+positions against the resync bounds, and the three registered tables hold
+about 3,100 flip-flops. Narrower entries, and a lookup of the next step's
+entry for each outcome in parallel, are the next things to try.
+
+``syn/synth.tcl`` gives ABC the whole 15.625 ns period as its delay target.
+ABC stops improving a path once its own estimate is under the period, so the
+1.56 ns for wires is met or missed by the mapping as it falls. This may be
+why the slack of an unchanged unit moved between runs.
+
+The comparator area was not reduced. A version with per-weight tables of
+``A`` and ``B`` was larger, with 67,077 cells against 63,480 for ``lvt_tree``.
 
 Layout flow
 -----------
@@ -153,10 +202,13 @@ since. The worst setup path of ``lvt_stamp`` at the slow corner is the
 recovery check of ``rst_ni`` into the record flops, and the input paths of
 both units carry hold buffers for the pessimistic minimum input delay.
 
-``lvt_regs``, ``lvt_bist``, ``lvt_tree``, ``lvt_seq`` and ``lvt_slot`` run on
-the RTL of commit d614503. The self-test observation points that are being
-added to ``lvt_tree``, ``lvt_seq`` and ``lvt_bist`` are not in it, so those
-three units must be laid out again once they land.
+``lvt_regs``, ``lvt_bist``, ``lvt_tree``, ``lvt_seq`` and ``lvt_slot`` ran on
+the RTL of commit d614503. The comparator state and the entry counts joined
+the self-test observation fold after it (commits 3c2927f, d331975 and
+72fb113), and the sequencer's first step was rebuilt (044a5a3 and 07bd600).
+These change ``lvt_bist``, ``lvt_tree`` and ``lvt_seq``, so those three
+units must be laid out again on this version. The RTL of ``lvt_stamp``,
+``lvt_front`` and ``lvt_regs`` has not changed since their runs.
 
 ``lvt_regs`` and ``lvt_bist`` meet every target with the padding and the
 reserve. Both ran at once, so each had two of the four threads. The detailed
@@ -179,29 +231,49 @@ runs from the field-event generator flop ``g_slot[0].u_field.gen_q[12]`` to
 ``fe_gen_lane_o[60]``. The worst hold path of both units at the fast corner
 is a register that holds its own value.
 
-The layouts of ``lvt_tree`` and ``lvt_seq`` (one thread each) and of
-``lvt_slot`` (two threads) were still running when this note was written, so
-they have no row yet. ``lvt_slot`` runs on the bit recovery as it stands.
-That logic had negative setup slack at the slow corner in the synthesis of
-the large build, so its row is a finding either way.
+The other three units have no row in the table above.
 
-The flow's synthesis of ``lvt_slot`` at commit d614503 gives 47,103 cells
-(569,194 µm², of which 8,661 are ``sg13g2_buf_1``), against 23,183 in the
-table above, which predates the rebuilt bit recovery. That is over the 40,000
-cells that one layout run may take, so ``make pnr-report`` will fail the unit
-on its size whatever the routing gives. Its layout was left running for the
-timing and routing findings.
+==========  ======  =======  =======  ==============================================
+Unit        Cells   Threads  RTL      State
+==========  ======  =======  =======  ==============================================
+lvt_tree    18,512  1        d614503  stopped in global routing, unfinished
+lvt_seq     18,381  1        d614503  stopped in global routing, unfinished
+lvt_slot    47,103  2        d614503  over the cell limit, no finished layout
+==========  ======  =======  =======  ==============================================
+
+The flow's synthesis of ``lvt_slot`` gives 47,103 cells (569,194 µm², of
+which 8,661 are ``sg13g2_buf_1``), against 23,183 in the ``make
+synth-small`` table, which predates the rebuilt bit recovery. That is over
+the 40,000 cells that one layout run may take, so ``make pnr-report`` fails
+the unit on its size whatever the routing gives. The slot would have to be
+laid out in parts, with bit recovery apart from the decoders and the
+field-event register.
 
 Synthesis of the large build
 ----------------------------
 
 ``make synth`` synthesizes and times the whole large build with
 ``syn/synth.tcl`` and ``syn/sta.tcl``, before placement, with no parasitics
-and an ideal clock. It took about two and a half hours at the lowest
-priority on a shared machine, most of it in ABC, and it fails its target:
-setup WNS is -0.387 ns at the slow corner (TNS -39.405 ns). Hold is met at
-both corners (0.107 ns at the fast corner), and the fast corner has 8.045 ns
-of setup slack.
+and an ideal clock. A run takes about two hours on a shared machine, most of
+it in ABC. It was not run on this version.
+
+The last run was on the version before this one, after the rebuilt bit
+recovery loop and before the comparator and entry-count observation points
+and the sequencer's per-state first step. It gave 428,554 cells and failed
+its target. The worst path ran from ``penable_i`` through the DISARM decode
+and the slot restart into the bit recovery tables of slot 2, 65 cells and
+-3.054 ns at the slow corner. ``lvt_seq`` had 1.319 ns and every other unit
+more than 1.56 ns. A DISARM or commit write restarts the slots in the clock
+of the write, so this path joins the APB input budget to the bit recovery
+tables. A register on the slot restart, with the commit timing checked
+against the specification, is the likely fix and was not tried. No per-unit
+table of that run is kept here.
+
+The run before it was made on the RTL of commit 004cde7, with the bit
+recovery loop before the rebuild. It took about two and a half hours at the
+lowest priority, and setup WNS was -0.387 ns at the slow corner (TNS
+-39.405 ns). Hold was met at both corners (0.107 ns at the fast corner), and
+the fast corner had 8.045 ns of setup slack.
 
 =============  =======  ==========  ======================  ==========
 Unit           Cells    Area (µm²)  Setup slack, slow (ns)  Failing
@@ -221,10 +293,10 @@ top glue       2,511    43,589      9.859                   0
 whole top      441,744  5,282,729   -0.387                  198
 =============  =======  ==========  ======================  ==========
 
-The bit recovery rows cover all four slots. Its worst path runs from
-``u_nco.quiet_q`` to ``u_nco.decided_point_q[3]`` of slot 0 through 54
-cells, the NCO loop that is being rebuilt. ``lvt_seq`` has positive slack but
-less than the 1.56 ns kept for wires, through the branch loop from
+The bit recovery rows cover all four slots. In that run its worst path ran
+from ``u_nco.quiet_q`` to ``u_nco.decided_point_q[3]`` of slot 0 through 54
+cells of the NCO loop that was then rebuilt. ``lvt_seq`` had positive slack
+but less than the 1.56 ns kept for wires, through the branch loop from
 ``chain_state`` into ``fresh_q`` (52 cells).
 
 Netlist simulation
@@ -261,20 +333,45 @@ from its own stimulus and the specification:
 - ``TRIG_COUNT``, ``LAST_TS_LO``, ``LAST_TS_HI``, ``LAST_INFO`` and
   ``STATUS`` read back the expected values, and ``irq_o`` stays low.
 
-The run passed with both records at timestamps 835 and 1,213 in 207 clocks,
-in about a minute. Two faults planted in copies of the netlist were caught:
+The run on the RTL of commit 004cde7 passed with both records at timestamps
+835 and 1,213 in 207 clocks, in about a minute. It was not repeated on this
+version. Two faults planted in copies of the netlist were caught:
 the timestamp's bit 0 of ``record_o`` tied to 0 (both records and
 ``LAST_TS_LO`` wrong), and the reset of the ``pready_o`` flop removed
 (unknown outputs and ``pready_o`` high in reset).
 
-Not run
--------
+What was run
+------------
 
+======================  =======  =========================================================
+Run                     RTL      Result
+======================  =======  =========================================================
+``make synth-small``    004cde7  106,949 cells, every unit above 1.56 ns of setup slack
+``make synth-unit``     mixed    ``lvt_slot`` -0.990 ns, the other units meet 1.56 ns
+``make synth``          004cde7  -0.387 ns in ``lvt_bitrec`` (loop before the rebuild)
+``make synth``          earlier  -3.054 ns from ``penable_i`` (version before this one)
+``make pnr-stamp``      004cde7  pass
+``make pnr-front``      004cde7  pass
+``make pnr-regs``       d614503  pass
+``make pnr-bist``       d614503  pass
+``make pnr-tree``       d614503  stopped in global routing
+``make pnr-seq``        d614503  stopped in global routing
+``make pnr-slot``       d614503  47,103 cells, over the limit
+``make gls``            004cde7  pass, two records
+======================  =======  =========================================================
+
+The following were not run:
+
+- ``make synth``, ``make synth-small`` and ``make gls`` on this version's
+  RTL.
+- Layout of ``lvt_bist``, ``lvt_tree`` and ``lvt_seq`` on this version's
+  RTL, and a finished layout of ``lvt_tree``, ``lvt_seq`` or ``lvt_slot``
+  on any version.
 - KLayout DRC and LVS of the layouts. The router's own DRC is the only
   physical check.
-- ``lvt_tree``, ``lvt_seq`` and ``lvt_slot`` have not finished layout.
 - ``lvt_stamp`` and ``lvt_front`` were not laid out again with the cell
   padding and the routing reserve.
 - The top level glue of the small build (``lvt_top``, 1,299 cells, and
   ``lvt_rst_sync``) is not laid out, and no layout of the whole small top
-  exists.
+  exists. Paths across units are timed only before placement, by ``make
+  synth-small``.
