@@ -212,7 +212,7 @@ spi_and, i2c_and
 wide_holdoff           event holdoff of 2^24 and time holdoff of 2^40-1 give one record each
                        over 40 matching UART frames, then both qualifiers at the top of their
                        ranges (margins of 255, pulse limit 2^32-1) as leaves with a timer of
-                       SPC samples that restarts state 0 (small build only so far)
+                       SPC samples that restarts state 0
 =====================  ========================================================================
 
 A word with a false start and three real decisions cannot occur at 8 samples
@@ -269,7 +269,6 @@ bist_traffic       a SLOT or TREE session started while the engine is armed unde
                    again with the frames still on the lines, so the first word after the
                    session follows the last word accepted before it
 bist_start_record  the same with the record due in the clock right after the START write
-                   (in ``tests_known.list``, see the README)
 reset_record       reset asserted in the clock of a record, or one or two clocks before it
                    is due, then TRIG_COUNT, LAST_*, REARM_* and STATUS must read 0 and a new
                    run is checked
@@ -294,11 +293,17 @@ the design as well as the model.
 
 We ran each probe once per build on its seed from the lists, through
 ``make -f dv/dv.mk run-list`` with one job. Every record matched the model
-except in ``bist_start_record``, which fails. ``snapshot_stage`` first took
+except in ``bist_start_record``, which failed. ``snapshot_stage`` first took
 the live words from the output stage (``u + 10``), as for ``STATUS``, and
 failed in both builds because the design changes them one clock later. The
 specification now gives that clock (``u + 11``). Against it the small build
-passes, and the large build has not been run again.
+passed, and the large build was not run on its own again.
+
+The table below gives those runs. After them the top level was changed to drop a
+record accepted in the clock of the START write with the other words in
+flight (commit 905e10a), and ``bist_start_record`` in both builds and the
+large ``snapshot_stage`` moved from the known list to ``tests.list``, so
+they run in every ``make test`` and ``make ci``.
 
 =================  ========================================  ========================================
 Test               Large                                     Small
@@ -599,15 +604,68 @@ the faults:
 
 Every collapsed fault is simulated by default. ``BIST_COV_ARGS="--sample N"``
 takes a uniform sample instead, and ``BIST_COV_JOBS`` sets the forked
-workers. The full run of the 701,121 collapsed faults of the version before
-the comparator and entry-count points took 6,667 s with 3 jobs (8,130 s of
-CPU) on a machine at a load average of 13 to 30. The netlist of this version
-has 782,873 collapsed faults, and a sample of 8,192 took 416 s with 3 jobs
-beside the 192-fault kernel check.
+workers. These runs were made on the shared machine.
+
+===============================================  ===========  ====  ========  ========
+Run                                              Faults       Jobs  Wall (s)  CPU (s)
+===============================================  ===========  ====  ========  ========
+every fault, version before this one             701,121      3     6,667     8,130
+sample, this version, with the kernel check      8,192        3     416
+===============================================  ===========  ====  ========  ========
+
+The full run was made at a load average of 13 to 30. No CPU time was kept
+for the sample run.
 
 A fault on a wire from a unit port to a wrapper gate has no named cell on
 either end. Its unit comes from the wire name, and a fault that still maps
 to neither unit fails the run.
+
+The target is 90% of the collapsed faults of both units. Each round of test
+points raised the figure as follows. The samples come from ``make
+bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"`` and the full
+run from ``make bist-coverage``.
+
+===================================================  =================  =====  ===============  =======  ========
+Version                                              Faults simulated   Total  95% interval     lvt_seq  lvt_tree
+===================================================  =================  =====  ===============  =======  ========
+before the test points                               sample of 8,192    37.3%
+first round of test points and mask sets             sample of 8,192    62.3%  61.2% to 63.3%   64.2%    59.9%
+the same                                             all 701,121        61.9%
+comparator state and entry counts added (this one)   sample of 8,192    63.9%  62.8% to 64.9%   65.0%    62.0%
+===================================================  =================  =====  ===============  =======  ========
+
+The sample of this version is drawn from its 782,873 collapsed faults. The
+full run of this version was not made.
+
+The full run of the version before detected 433,994 of 701,121 faults, at
+86 faults per CPU second. Its last step, the check that every fault belongs
+to ``lvt_tree`` or ``lvt_seq``, failed on the wires from unit ports to
+wrapper gates, so it printed figures per instance rather than per unit
+(``u_seq`` 63.9%, ``u_tree`` with its comparators 59.4%, and 5,492 faults
+on such wires counted in neither). The unit now comes from the wire name as
+above, and the sample run of this version passed the check.
+
+The largest undetected groups in the sample of this version, as a share of
+all faults, are:
+
+=====================================================  =======
+Group                                                  Share
+=====================================================  =======
+comparators                                            9.0%
+first-branch table of the sequencer                    5.6%
+counters, timers and holdoff                           4.4%
+per-state copies of the first step                     3.7%
+step chain of the sequencer                            2.6%
+configuration inputs of the tree                       2.0%
+conditions                                             1.9%
+=====================================================  =======
+
+About half of the comparators of a random period select an error, marker or
+format field that no generated lane carries, so their state observes
+nothing. The counters and timers still have no control points inside them,
+and their high bits come only through the masked configuration. Those two
+are the next parts to build. ``build/bist_coverage/undetected.tsv`` lists
+every undetected fault of a run.
 
 Unit testbenches
 ----------------
@@ -783,6 +841,9 @@ branches in total, on a covergroup bin with no hit, on a run that left no
 coverage file, on a suite without any file, on a line of a coverage file that
 it cannot parse, and on an exclusion that matches no source line.
 
+The ``make ci`` of this version, over 190 unit and top-level runs, gave
+99.6% of lines and 99.2% of branches, with 142 of 142 covergroup bins hit.
+
 Exclusions are kept in ``dv/coverage/exclusions.txt``. Each names the file,
 the source lines by a regular expression or a range between two expressions,
 optionally the kind of point, and the reason, so an exclusion follows its
@@ -843,9 +904,28 @@ cg_port         sample and trigger ports                           bubbles of 1,
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn once across the
-units, half in control logic, each with the test that should catch it.
-``make mutants`` applies each to a copy and runs its test.
+``dv/mutants/mutants.tsv`` holds one-line faults drawn across the units, half
+in control logic, each with the test that should catch it. ``make mutants``
+applies each to a copy and runs its test. The first draw gave 30 rows, and
+later draws added rows for new unit files and replacements for rows whose
+line had gone, so the table has 61 rows. ``dv/mutants/results.md`` describes
+the draws.
+
+One ``make ci`` of this version judged every row:
+
+=============================  ====
+Result                         Rows
+=============================  ====
+killed                         41
+survived                       0
+proved equivalent by eqy       3
+waived                         2
+line gone                      15
+=============================  ====
+
+The waived rows are m39 and m58. Both read as equivalent, but neither could
+be proved, and ``dv/mutants/waived.tsv`` gives the reasons. A row whose line
+is gone stays in the table, and a replacement is drawn from its file.
 
 CI time
 -------
@@ -877,8 +957,8 @@ only figures taken side by side are compared.
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
 
-The last ``make ci`` before these changes took 4,098 s of wall time with 8
-jobs and 14,397 s of CPU, at a load average of 12 to 20. Its ``.time``
+An earlier ``make ci``, before the mutant build change below, took 4,098 s of
+wall time with 8 jobs and 14,397 s of CPU, at a load average of 12 to 20. Its ``.time``
 files split the CPU as follows (user and system seconds, user only for the
 top-level runs).
 
@@ -965,14 +1045,31 @@ against 107 s in the run above, and m07 took 32 s against 76 s.
 Measured runs
 ~~~~~~~~~~~~~
 
-``make ci JOBS=8`` was started in a fresh clone at 06:16 with an empty
-compiler cache, at a load average of 14.7 that rose to 30 within ten minutes
-and stayed between 18 and 30. The jobs below had finished when this section
-was written. The top-level runs and most mutant rows had not, so the run's
-total is not given here.
+The aim for ``make ci`` is half an hour, and ``.ci/run`` has a limit of 120
+minutes.
+
+==============================  ==========  =========  ========  ===========  ==================================
+Run                             Jobs        Wall (s)   CPU (s)   Load         Result
+==============================  ==========  =========  ========  ===========  ==================================
+earlier version                 8           4,098      14,397    12 to 20     complete
+this version, ``.ci/run``       8           3,458      15,278    9 to 27      complete, clean clone
+earlier version, fresh clone    8                                14.7 to 30   stopped unfinished
+earlier version, 2 cores        2                                14.7 to 30   stopped unfinished after 16 min
+==============================  ==========  =========  ========  ===========  ==================================
+
+The 3,458 s run misses the half-hour aim by almost a factor of two. On 2
+free cores its CPU time alone needs at least 7,640 s (127 minutes), and the
+solver time of the random runs comes on top, so a 2-core run would pass the
+120-minute limit. That figure is a projection, because no 2-core run has
+finished.
+
+The fresh-clone run was started with an empty compiler cache, and it was
+stopped before its top-level runs and most mutant rows had finished. The
+jobs that had finished compare with the 4,098 s run (the earlier column) as
+follows.
 
 ==================================  ================  =============  ============
-Job                                 CPU before (s)    CPU now (s)    Wall now (s)
+Job                                 CPU, earlier (s)  CPU (s)        Wall (s)
 ==================================  ================  =============  ============
 Top-level build, large              710               659            2,858
 Top-level build, small              315               309            1,754
@@ -997,10 +1094,10 @@ runtime objects of earlier builds). The cross-check did not run in the
 earlier ``make ci``, because sigrok-cli was missing there. Every suite in the
 table passed.
 
-A 2-core run (``taskset -c 6,7 make ci JOBS=2``) was started beside it and
-stopped after 16 minutes, because its compiles got about 10% of each of the
-two cores at that load and the run could not have ended in the time left.
-For those 16 minutes the 8-job run shared the machine with it.
+The 2-core run (``taskset -c 6,7 make ci JOBS=2``) was started beside the
+fresh-clone run. Its compiles got about 10% of each of the two cores at that load,
+so it could not have ended in the time left. For its 16 minutes the 8-job
+run shared the machine with it.
 
 Planned cases
 -------------
