@@ -27,7 +27,7 @@ Review of the plan
      - high
      - Three decision lanes in the large build, two in the small one. Decisions
        are kept at least 6 samples apart, and commit refuses ``T - SJW < 6``.
-     - Bitrec unit test ``boundary`` (three decisions in one word at the 15/0 boundary) and its spacing assertion, top-level ``uart_boundary_two`` and ``uart_boundary_three``. The CAN case: bitrec unit test ``can_boundary`` and top-level ``can_boundary_three`` (small build; the large-build run is a known failure of its test count, see the README).
+     - Bitrec unit test ``boundary`` (three decisions in one word at the 15/0 boundary) and its spacing assertion, top-level ``uart_boundary_two`` and ``uart_boundary_three``. The CAN case: bitrec unit test ``can_boundary`` and top-level ``can_boundary_three`` in both builds.
    * - 2
      - CAN data byte 0 == 0x12 AND data byte 1 == 0x34. The first bit of byte 1
        cleared the level of comparator 0, so the AND never fired. SPI word 0
@@ -35,7 +35,7 @@ Review of the plan
      - high
      - A level is cleared only by the next instance that the comparator itself
        selects, or by a frame start or abort.
-     - Tree unit test directed cases (one slot and across slots), model self-test (SPI word 0 AND word 1), tree unit test ``multi_byte``, top-level ``spi_and``, ``can_and`` and ``i2c_and`` in both builds and ``lin_and`` in the small build.
+     - Tree unit test directed cases (one slot and across slots), model self-test (SPI word 0 AND word 1), tree unit test ``multi_byte``, top-level ``spi_and``, ``can_and``, ``i2c_and`` and ``lin_and`` in both builds.
    * - 3
      - Counter limit 2 on an OR of two slots, with events at positions 4 and
        11 of one word. A flag registered in the previous word cannot place the
@@ -68,7 +68,7 @@ Review of the plan
      - Bitrec hard-syncs on a falling edge after at least nine recessive
        decisions. Row 24 later replaced the count of decisions by
        ``ceil(9.5 x T)`` samples of recessive line.
-     - Bitrec unit test ``can_error`` (back-to-back frames at +3% and -3% with the start of frame in the second and third intermission bits). The top-level ``can_back_to_back`` is a known failure of its stimulus (see the README).
+     - Bitrec unit test ``can_error`` (back-to-back frames at +3% and -3% with the start of frame in the second and third intermission bits). Top-level ``can_back_to_back`` in both builds.
    * - 7
      - Single shot done, comparator changed, ARM. A byte decided before the ARM
        reaches the comparators under the new value and triggers with a
@@ -90,14 +90,14 @@ Review of the plan
      - high
      - The in-word NCO step is written as selects among per-position
        candidates, with the wide count outside the loop.
-     - ``make synth-unit`` (bit recovery alone at the slow corner). Bit recovery alone still misses 64 MHz by 0.026 ns, and the slot by 0.412 ns (see the README).
+     - ``make synth-unit`` (bit recovery alone at the slow corner). With this fix bit recovery alone missed 64 MHz by 0.026 ns and the slot by 0.412 ns. Row 25 covers the loop that replaced it.
    * - 10
      - A self-test with the engine disarmed never exercises triggers, holdoff
        or re-arm, and random 40-bit windows never expire in 65,536 clocks.
      - high
      - The sequencer runs armed during a session with short test settings, and
        the record MISR takes the per-word sequencer result.
-     - Top-level ``bist_tree`` (TREE sessions with weighted test configurations every 512 words, signatures equal to the model's, words over 4 branches required) and ``make bist-coverage`` on a sample of 8,192 faults: 37.3% against the 90% target, with 419 triggers and every state reached in the seed-1 session (see the README).
+     - Top-level ``bist_tree`` (TREE sessions with weighted test configurations every 512 words, signatures equal to the model's, words over 4 branches required) and ``make bist-coverage``. A sample of 8,192 faults first gave 37.3% against the 90% target, with 419 triggers and every state reached in the seed-1 session. The test plan gives the figures after each round of test points, and the target is still missed.
    * - 11
      - In the small build a 16-sample minimum holdoff is 31 ns, so the
        required 16 ns cannot be set.
@@ -111,7 +111,7 @@ Review of the plan
      - medium
      - The random draw is weighted toward short periods, with a few frames near
        2^24 in each run and more in a longer tier.
-     - CI wall time in the README, and the longest periods printed by every random top-level test. Frames at 2^24 run in the bitrec unit test and in ``make test-long``.
+     - The CI time in the test plan, and the longest periods printed by every random top-level test. Frames at 2^24 run in the bitrec unit test and in ``make test-long``.
 
 Second review
 -------------
@@ -288,4 +288,5 @@ took one of three decision steps, and a CAN frame lost after an error frame.
        position, and the loop chains up to three table picks.
      - ``make synth-unit`` on ``lvt_slot``. Not met: the rebuilt loop still
        has 8-bit compares in each step and reaches -0.990 ns with 46,252
-       cells of bit recovery per slot (see the README's known issues).
+       cells of bit recovery per slot (see the implementation note, Unit
+       timing).
