@@ -44,6 +44,7 @@ package lvt_tests_pkg;
   typedef class lvt_bist_tests;
   typedef class lvt_cover_tests;
   typedef class lvt_probe_tests;
+  typedef class lvt_collide_tests;
 
   class lvt_tests;
     lvt_env env;
@@ -1080,6 +1081,11 @@ package lvt_tests_pkg;
             probe = new(this);
             probe.run(name, found);
           end
+          if (!found) begin
+            lvt_collide_tests collide;
+            collide = new(this);
+            collide.run(name, found);
+          end
           if (!found && lvt_bist_tests::owns(name)) begin
             lvt_bist_tests bist;
             bist = new(this);
@@ -1100,4 +1106,5 @@ package lvt_tests_pkg;
   `include "lvt_tests_bist.sv"
   `include "lvt_tests_cover.sv"
   `include "lvt_tests_probe.sv"
+  `include "lvt_tests_collide.sv"
 endpackage
