@@ -116,10 +116,12 @@
       repeat (count) step(focus);
     endtask
 
-    // Records the model predicts and the design drives since the counts given
-    task expect_some(string what, longint unsigned predicted, longint unsigned captured);
+    // Records the model predicts and the design drives since the counts
+    // given. A record that a flush drops is predicted but never driven.
+    task expect_some(string what, longint unsigned predicted, longint unsigned captured,
+                     longint unsigned dropped);
       env.drain();
-      predicted = env.scoreboard.predicted - predicted;
+      predicted = env.scoreboard.predicted - predicted - (env.scoreboard.dropped - dropped);
       captured  = env.acq.captured - captured;
       $display("%s: %0d records predicted by the model, %0d driven", what, predicted, captured);
       if (predicted == 0) env.error($sformatf("%s: the model predicts no record", what));
@@ -183,6 +185,7 @@
       int unsigned kinds[3];
       longint unsigned predicted;
       longint unsigned captured;
+      longint unsigned dropped;
       for (int unsigned index = 0; index < base.plusarg("CONFIGS", 6); index++) begin
         focus = order[index%3];
         configuration = quiet(focus, build.spc);
@@ -223,9 +226,11 @@
         env.drain();
         predicted = env.scoreboard.predicted;
         captured  = env.acq.captured;
+        dropped   = env.scoreboard.dropped;
         env.start_traffic(configuration, 8, 0);
         env.run_traffic();
-        expect_some($sformatf("%s after the last commit", focus.name()), predicted, captured);
+        expect_some($sformatf("%s after the last commit", focus.name()), predicted, captured,
+                    dropped);
       end
       $display("commits while armed: %0d tree commits, %0d DISARM then ARM, %0d ARM, DISARM, ARM",
                kinds[0], kinds[1], kinds[2]);
@@ -542,6 +547,7 @@
       longint unsigned next_read;
       longint unsigned predicted;
       longint unsigned captured;
+      longint unsigned dropped;
       int unsigned action;
       int unsigned stalls;
       int unsigned in_flight;
@@ -560,6 +566,7 @@
         env.apb.idle_percent = 0;
         predicted = env.scoreboard.predicted;
         captured = env.acq.captured;
+        dropped = env.scoreboard.dropped;
         env.start_traffic(configuration, base.plusarg("FRAMES", 40), 0);
         while (!env.traffic_done()) begin
           steps(focus, pick(10, 400));
@@ -604,7 +611,7 @@
         end
         while (!env.traffic_done()) step(focus);
         steps(focus, 64 * build.spc);
-        expect_some($sformatf("%s with stalls", focus.name()), predicted, captured);
+        expect_some($sformatf("%s with stalls", focus.name()), predicted, captured, dropped);
         note_capture(focus);
       end
       $display(
@@ -628,6 +635,7 @@
       bit [31:0] value;
       longint unsigned predicted;
       longint unsigned captured;
+      longint unsigned dropped;
       for (int unsigned index = 0; index < base.plusarg("CONFIGS", 5); index++) begin
         focus = rotate(index + 2);
         configuration = quiet(focus, build.spc);
@@ -654,8 +662,10 @@
         env.drain();
         predicted = env.scoreboard.predicted;
         captured  = env.acq.captured;
+        dropped   = env.scoreboard.dropped;
         env.run_config(configuration, base.plusarg("FRAMES", 12), 0);
-        expect_some($sformatf("%s after a reset in mid-frame", focus.name()), predicted, captured);
+        expect_some($sformatf("%s after a reset in mid-frame", focus.name()), predicted, captured,
+                    dropped);
       end
     endtask
 
