@@ -1040,7 +1040,8 @@ package lvt_tests_pkg;
 
     // DISPATCH
     task run(string name);
-      if (lvt_bist_tests::owns(name) || lvt_probe_tests::needs_bist(name)) begin
+      if (lvt_bist_tests::owns(name) || lvt_probe_tests::needs_bist(name) ||
+          lvt_collide_tests::needs_bist(name)) begin
         lvt_bist_env bist_env;
         bist_env = new(env.vif, build, env.max_clocks);
         env = bist_env;

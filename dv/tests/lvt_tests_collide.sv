@@ -452,14 +452,11 @@
       bit [31:0] data;
       int unsigned placed[3];
       int unsigned combined;
-      for (int unsigned index = 0; index < base.plusarg("CONFIGS", 4); index++) begin
-        configuration = base.new_config(base.alternate(index), 0);
-        configuration.finish();
-        base.frequent_trigger(configuration, build.spc);
-        configuration.single_shot = 0;
+      for (int unsigned index = 0; index < base.plusarg("CONFIGS", 5); index++) begin
+        configuration = quiet(rotate(index), build.spc);
         base.arm_config(configuration);
         env.apb.idle_percent = 0;
-        env.start_traffic(configuration, base.plusarg("FRAMES", 150), 1);
+        env.start_traffic(configuration, base.plusarg("FRAMES", 40), 0);
         while (!env.traffic_done()) begin
           env.run_clocks(pick(4, 200));
 
@@ -669,6 +666,54 @@
       end
     endtask
 
+    // SELF-TEST STARTED IN A CAN, LIN OR I2C FRAME
+    // START lands in the middle of a frame of slot 0 while the engine is
+    // armed. Once the session is done the engine is armed again with frames
+    // still on the lines, and the frames that follow must trigger.
+    static function bit needs_bist(string name);
+      return name == "bist_frame";
+    endfunction
+
+    task bist_frame();
+      lvt_bist_env bist_env;
+      lvt_config configuration;
+      proto_e focus;
+      proto_e order[3] = '{PROTO_CAN, PROTO_LIN, PROTO_I2C};
+      longint unsigned predicted;
+      longint unsigned captured;
+      longint unsigned dropped;
+      if (!$cast(bist_env, env)) $fatal(1, "bist_frame needs the self-test environment");
+      for (int unsigned index = 0; index < base.plusarg("CONFIGS", 6); index++) begin
+        focus = order[index%3];
+        configuration = quiet(focus, build.spc);
+        base.arm_config(configuration);
+        env.write(AddrIrqEnable, IrqSelfTest);
+        env.apb.idle_percent = 0;
+        env.start_traffic(configuration, 1 << 20, 0);
+        env.run_clocks(pick(200, 2000));
+        bist_env.set_session(index % 2 == 1, $urandom, pick(1, 2000));
+        bist_env.start();
+        if (!bist_env.session_open) begin
+          env.error("START refused with a legal length and no session running");
+          env.drain();
+          continue;
+        end
+        bist_env.wait_session();
+        bist_env.check_signatures();
+        bist_env.after_session();
+
+        predicted = env.scoreboard.predicted;
+        captured  = env.acq.captured;
+        dropped   = env.scoreboard.dropped;
+        env.arm();
+        env.run_clocks(base.plusarg("AFTER_CLOCKS", 8000));
+        expect_some($sformatf(
+                    "%s after a %s session", focus.name(), (index % 2 == 1) ? "TREE" : "SLOT"),
+                    predicted, captured, dropped);
+      end
+      bist_env.bist_report();
+    endtask
+
     task run(string name, output bit found);
       found = 1;
       case (name)
@@ -678,6 +723,7 @@
         "disarm_record": disarm_record();
         "long_stall": long_stall();
         "reset_frame": reset_frame();
+        "bist_frame": bist_frame();
         default: found = 0;
       endcase
     endtask
