@@ -507,7 +507,8 @@
 
     // LONG STALLS OF THE SAMPLE PORT IN MID-FRAME
     // sample_valid_i stays low for 100 to 1,500 clocks, and sometimes for
-    // 20,000, while frames are on the lines. Records in flight must leave
+    // 20,000, while frames are on the lines. Some stretches of 10 to 40
+    // words have a stall of 20 to 200 clocks after every word. Records in flight must leave
     // during the stall, the word before the stall must still decide after
     // it, and sample time, timers and holdoff hold through it. Some stalls
     // carry STATUS reads, a commit, or a DISARM and an ARM.
@@ -547,12 +548,14 @@
       longint unsigned dropped;
       int unsigned action;
       int unsigned stalls;
+      int unsigned stutters;
       int unsigned in_flight;
       int unsigned actions[4];
       bit acted;
       inspected = env.acq.captured;
       straddled = 0;
       stalls = 0;
+      stutters = 0;
       in_flight = 0;
       for (int unsigned index = 0; index < base.plusarg("CONFIGS", 5); index++) begin
         focus = rotate(index);
@@ -605,6 +608,21 @@
           stall_end = env.clock;
           actions[action]++;
           stalls++;
+
+          // Stutter: every word of a stretch is followed by a stall, so
+          // words that decide a record are held in the pipeline
+          if (chance(30)) begin
+            repeat (pick(10, 40)) begin
+              while (env.driver.holding || env.driver.bubbles_pending > 0) step(focus);
+              stall_words = env.scoreboard.words;
+              stall_end = 0;
+              env.driver.bubbles_pending = pick(20, 200);
+              while (env.driver.bubbles_pending > 0) step(focus);
+              stall_end = env.clock;
+              step(focus);
+              stutters++;
+            end
+          end
         end
         while (!env.traffic_done()) step(focus);
         steps(focus, 64 * build.spc);
@@ -612,8 +630,8 @@
         note_capture(focus);
       end
       $display(
-          "stalls: %0d, %0d with a record in flight, %0d records decided before a stall and driven after it",
-          stalls, in_flight, straddled);
+          "stalls: %0d long, %0d short in stretches, %0d long with a record in flight, %0d records decided before a stall and driven after it",
+          stalls, stutters, in_flight, straddled);
       $display("stall actions: %0d none, %0d STATUS reads, %0d ARM, %0d DISARM and ARM",
                actions[0], actions[1], actions[2], actions[3]);
       if (in_flight == 0) env.error("no stall started with a record in flight");
