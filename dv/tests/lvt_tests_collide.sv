@@ -8,9 +8,7 @@
     // records already inspected by note_capture
     longint unsigned inspected;
 
-    // long_stall bookkeeping
-    longint unsigned stall_words;
-    longint unsigned stall_end;
+    // records whose deciding word was followed by 20 or more bubbles
     longint unsigned straddled;
 
     // late_bubble_proto counts by protocol and bubble length
@@ -102,8 +100,7 @@
         bubbles = bubbles_after(w);
         if (record.timestamp % build.spc >= build.spc - 4 && bubbles >= 1 && bubbles <= 3)
           late[int'(focus)][bubbles]++;
-        if (stall_end != 0 && w < stall_words && env.acq.entries[index].clock > stall_end)
-          straddled++;
+        if (bubbles >= 20) straddled++;
       end
     endfunction
 
@@ -547,6 +544,7 @@
       longint unsigned captured;
       longint unsigned dropped;
       int unsigned action;
+      longint unsigned stall_words;
       int unsigned stalls;
       int unsigned stutters;
       int unsigned in_flight;
@@ -559,7 +557,6 @@
       in_flight = 0;
       for (int unsigned index = 0; index < base.plusarg("CONFIGS", 5); index++) begin
         focus = rotate(index);
-        stall_end = 0;
         configuration = quiet(focus, chance(50) ? build.spc : pick(build.spc, 600));
         if (index % 2 == 1) timer_sequence(configuration, pick(build.spc, 600));
         base.arm_config(configuration);
@@ -583,7 +580,6 @@
           while (env.driver.holding) step(focus);
           env.driver.bubbles_pending = int'(length);
           stall_words = env.scoreboard.words;
-          stall_end = 0;
           start = env.clock;
           next_read = start + pick(5, 50);
           acted = 0;
@@ -605,7 +601,6 @@
             end
           end
           while (!env.apb.idle()) step(focus);
-          stall_end = env.clock;
           actions[action]++;
           stalls++;
 
@@ -614,11 +609,8 @@
           if (chance(30)) begin
             repeat (pick(10, 40)) begin
               while (env.driver.holding || env.driver.bubbles_pending > 0) step(focus);
-              stall_words = env.scoreboard.words;
-              stall_end = 0;
               env.driver.bubbles_pending = pick(20, 200);
               while (env.driver.bubbles_pending > 0) step(focus);
-              stall_end = env.clock;
               step(focus);
               stutters++;
             end
