@@ -315,6 +315,87 @@ bist_start_record  fail, the record due in the clock after   fail, the record du
 reset_record       pass, 9 resets                            pass, 9 resets
 =================  ========================================  ========================================
 
+Collision probes
+~~~~~~~~~~~~~~~~
+
+These tests aim at collisions that the specification settles and that the
+tests above reach only for UART and SPI, or only by chance. Their code is
+in ``dv/tests/lvt_tests_collide.sv``. Most of them watch slot 0 alone at
+periods of at most 64 samples, with one comparator per watched field and an
+empty mask, so that every field instance is an event. The watched fields are
+``UART_DATA``, ``SPI_WORD``, the CAN start of frame, DLC, CRC and ACK slot,
+the LIN sync, identifier, data and checksum bytes, and the I2C read/write
+bit, acknowledges, data bytes and STOP. Every record is checked against the
+model as in the other tests, and each test fails when its corner was not
+reached.
+
+==================  ====================================================================
+Test                What it does
+==================  ====================================================================
+late_bubble_proto   CAN, LIN and I2C with a burst of one to three bubbles after one word
+                    in three. It counts the records decided at the last four positions of
+                    a word for each burst length and protocol
+commit_armed_proto  commits of a changed tree while armed, mostly inside a CAN, LIN or
+                    I2C frame, DISARM and ARM two clocks apart, and ARM, DISARM, ARM.
+                    Eight fresh frames after the last commit must give records
+holdoff_min_match   directed SPI words whose bits 1 and 2 each end a comparator, so two
+                    events fall at samples p and r. With a time holdoff of SPC samples r
+                    is one sample before, on or after the re-arm sample p + SPC. With an
+                    event holdoff of one pulse qualifier event at q, r is placed around
+                    max(q + 1, p + SPC). The record count and timestamps are also worked
+                    out from the specification's rules (Trigger and holdoff)
+disarm_record       DISARM, or ARM and DISARM in one write, completing one clock before,
+                    in or one clock after the clock of a record, in each protocol. The
+                    record leaves only when it is due no later than the write, and no
+                    record follows the write before the next ARM
+long_stall          stalls of 100 to 1,500 clocks (one in ten of 20,000) with frames of each
+                    protocol on the lines, some carrying STATUS reads, an ARM, or a DISARM
+                    and an ARM, and stretches of 10 to 40 words with a stall of 20 to 200
+                    clocks after every word. Half the long stalls start with a record in
+                    flight, ``sample_ready_o`` must stay high, and odd configurations
+                    trigger on a timer timeout so that a window runs through the stalls
+reset_frame         reset in the middle of a frame of each protocol, a shadow write whose
+                    access phase completes in the first clock with ``pready_o`` high and
+                    reads back, then a commit and frames that must give records
+bist_frame          a SLOT or TREE session started in the middle of a CAN, LIN or I2C frame
+                    while armed, signatures checked, then ARM with frames still running,
+                    and 8,000 clocks of frames that must give records
+==================  ====================================================================
+
+We ran each of them once per build on its seed from ``dv/tests/tests.list``
+through ``make -f dv/dv.mk run-list`` with a list of those lines. All of them
+pass, with every record equal to the model's and a timestamp error of 0.
+``disarm_record``, ``long_stall`` and ``bist_frame`` are from the last
+version of the file, and the other four from the version before, which
+differed only in those three tests.
+
+==================  ========================================  ========================================
+Test                Large                                     Small
+==================  ========================================  ========================================
+late_bubble_proto   pass, late records with 1/2/3 bubbles:    pass, late records with 1/2/3 bubbles:
+                    CAN 7/9/6, LIN 9/7/9, I2C 10/7/11         CAN 12/10/9, LIN 18/24/29, I2C 30/22/28
+commit_armed_proto  pass, 14 tree commits, 22 DISARM then     pass, 14 tree commits, 25 DISARM then
+                    ARM, 16 ARM, DISARM, ARM, 15 records      ARM, 17 ARM, DISARM, ARM, 17 records
+                    dropped by flushes                        dropped by flushes
+holdoff_min_match   pass, 10/10/10 matches before, on and     pass, 10/10/10 and 10/10/10
+                    after the re-arm sample for each holdoff
+                    kind
+disarm_record       pass, 20/28/25 placed (20 with ARM in     pass, 59/62/50 placed (45 with ARM in
+                    the same write)                           the same write)
+long_stall          pass, 37 long stalls (21 with a record    pass, 192 long stalls (118 with a record
+                    in flight), 313 short, 7 records held     in flight), 1,316 short, 9 records held
+                    through a stall                           through a stall, one for 20,159 clocks
+reset_frame         pass, 5 resets, 12 to 93 records after    pass, 5 resets, 12 to 87 records after
+                    each                                      each
+bist_frame          pass, 6 sessions, 160 to 1,131 records    pass, 6 sessions, 76 to 709 records
+                    after each, signatures equal              after each, signatures equal
+==================  ========================================  ========================================
+
+In the same session we ran ``bist_start_record`` on this version (seeds 507
+and 508 from the list). It passes in both builds, with 4 sessions each
+whose START dropped the record due in the clock after it, so the failures
+in the corner probe table above belong to an earlier version.
+
 ``dv/tests/tests_known.list`` holds the tests that fail, each with a line
 that gives the reason, and the README lists them as known issues. It runs
 with ``make -f dv/dv.mk run-list LIST=dv/tests/tests_known.list``.
