@@ -44,6 +44,7 @@ package lvt_tests_pkg;
   typedef class lvt_bist_tests;
   typedef class lvt_cover_tests;
   typedef class lvt_probe_tests;
+  typedef class lvt_collide_tests;
 
   class lvt_tests;
     lvt_env env;
@@ -1039,7 +1040,8 @@ package lvt_tests_pkg;
 
     // DISPATCH
     task run(string name);
-      if (lvt_bist_tests::owns(name) || lvt_probe_tests::needs_bist(name)) begin
+      if (lvt_bist_tests::owns(name) || lvt_probe_tests::needs_bist(name) ||
+          lvt_collide_tests::needs_bist(name)) begin
         lvt_bist_env bist_env;
         bist_env = new(env.vif, build, env.max_clocks);
         env = bist_env;
@@ -1080,6 +1082,11 @@ package lvt_tests_pkg;
             probe = new(this);
             probe.run(name, found);
           end
+          if (!found) begin
+            lvt_collide_tests collide;
+            collide = new(this);
+            collide.run(name, found);
+          end
           if (!found && lvt_bist_tests::owns(name)) begin
             lvt_bist_tests bist;
             bist = new(this);
@@ -1100,4 +1107,5 @@ package lvt_tests_pkg;
   `include "lvt_tests_bist.sv"
   `include "lvt_tests_cover.sv"
   `include "lvt_tests_probe.sv"
+  `include "lvt_tests_collide.sv"
 endpackage
