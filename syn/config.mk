@@ -1,6 +1,7 @@
 # LAYOUT UNIT
 # PNR_UNIT names the block: "small" for the whole small top, otherwise the unit
-# suffix of an lvt_ module (front, slot, tree, seq, stamp, regs, bist).
+# suffix of an lvt_ module (front, stamp, regs, tree, seq, bist, or a part of the
+# slot such as bitrec_cand or dec_async).
 PNR_UNIT ?= stamp
 ifndef PNR_ROOT
 PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -23,6 +24,12 @@ PNR_SOURCE := $(PNR_ROOT)/rtl/$(DESIGN_NAME).sv
 ifneq ($(DESIGN_NAME),lvt_top_small)
 export VERILOG_TOP_PARAMS := $(foreach param,$(SMALL_PARAMS),$(if $(shell grep -Eqs \
   'parameter[^=]*\<$(firstword $(subst =, ,$(param)))\>' $(PNR_SOURCE) && echo yes),$(subst =, ,$(param))))
+endif
+
+# Neither slang nor the flow writes the top parameters to the Yosys log, so the
+# make that reads the sources prints them ahead of it.
+ifneq ($(filter do-yosys-canonicalize,$(MAKECMDGOALS)),)
+$(info Synthesis of $(DESIGN_NAME) with parameters: $(or $(strip $(VERILOG_TOP_PARAMS)),none))
 endif
 
 # SYNTHESIS

@@ -1,8 +1,12 @@
 # LAYOUT
 # Each unit runs the stock flow from syn/config.mk and syn/pnr.sdc in its own work
-# folder. PNR_JOBS flows run at once with PNR_CORES threads each.
+# folder. PNR_JOBS flows run at once with PNR_CORES threads each. The slot is over the
+# cell limit of one run, so its bit recovery sub-modules and decoders are laid out in
+# its place.
 PNR_OUT := build/pnr
-PNR_UNITS ?= front stamp regs tree seq bist slot
+PNR_SLOT_PARTS := bitrec_cand bitrec_nco bitrec_time bitrec_line bitrec_wide bitrec_spi \
+  bitrec_i2c dec_async dec_sync fe_reg
+PNR_UNITS ?= front stamp regs tree seq bist $(PNR_SLOT_PARTS)
 PNR_CORES ?= 1
 PNR_JOBS ?= 3
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \

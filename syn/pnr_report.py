@@ -137,7 +137,8 @@ def main():
         return 1
     failures = []
     out = ["Layout of the small build, IHP SG13G2, clock 15.625 ns (64 MHz), corners slow and fast", ""]
-    out.append(f"{'unit':8} {'cells':>7} {'placed':>7} {'area um2':>9} {'util':>5} {'die um':>13} "
+    width = max(8, *(len(unit) for unit in units))
+    out.append(f"{'unit':{width}} {'cells':>7} {'placed':>7} {'area um2':>9} {'util':>5} {'die um':>13} "
                f"{'setup slow':>10} {'setup fast':>10} {'hold slow':>9} {'hold fast':>9} "
                f"{'DRC':>5} {'unrouted':>8} {'minutes':>7} {'threads':>7} commit")
     results = {}
@@ -146,11 +147,11 @@ def main():
             result = unit_result(root, unit)
         except (Missing, json.JSONDecodeError, ValueError) as error:
             failures.append(f"{unit}: {error}")
-            out.append(f"{unit:8} no result")
+            out.append(f"{unit:{width}} no result")
             continue
         results[unit] = result
         slack = result["corners"]
-        out.append(f"{unit:8} {result['cells']:7d} {result['placed']:7d} {result['area']:9.0f} {result['utilization']:5.2f} "
+        out.append(f"{unit:{width}} {result['cells']:7d} {result['placed']:7d} {result['area']:9.0f} {result['utilization']:5.2f} "
                    f"{result['width']:6.1f}x{result['height']:<6.1f} "
                    f"{slack['slow']['setup_wns']:10.3f} {slack['fast']['setup_wns']:10.3f} "
                    f"{slack['slow']['hold_wns']:9.3f} {slack['fast']['hold_wns']:9.3f} "
