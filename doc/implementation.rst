@@ -38,20 +38,71 @@ Layout flow
 
 ``make pnr`` runs the flow once per unit from ``syn/config.mk`` and
 ``syn/pnr.sdc``, each in its own folder ``build/pnr/<unit>``. The unit is
-named by ``PNR_UNIT`` (``front``, ``slot``, ``tree``, ``seq``, ``stamp``,
-``regs``, ``bist``, or ``small`` for the whole top), and the design is the
-module ``lvt_<unit>`` (``lvt_top_small`` for ``small``). The sources are the small build's file list as it
-stands, and a unit takes those of the small build's parameters that its own
-module declares. ``make pnr-<unit>`` lays out one unit, and ``make
-pnr-report`` prints the table of the finished ones.
+named by ``PNR_UNIT`` (``front``, ``stamp``, ``regs``, ``tree``, ``seq``,
+``bist``, one of the slot's parts below, or ``small`` for the whole top), and
+the design is the module ``lvt_<unit>`` (``lvt_top_small`` for ``small``).
+The sources are the small build's file list as it stands, and a unit takes
+those of the small build's parameters that its own module declares. The make
+that reads the sources prints them ahead of the synthesis log, for example
+``Synthesis of lvt_bitrec_nco with parameters: SPC 8 DECISION_LANES 2``.
+``make pnr-<unit>`` lays out one unit, and ``make pnr-report`` prints the
+table of the finished ones.
+
+``lvt_slot`` is over the 40,000 cells that one layout run may take (see
+Results), and so is ``lvt_bitrec`` alone, with 41,520 cells after the flow's
+synthesis. The slot is therefore laid out as the sub-modules of bit recovery, both
+decoders and the field-event register, and ``make pnr`` lists these ten
+units in place of ``slot``. No module between ``lvt_bitrec`` and its
+sub-modules groups them, and the RTL is laid out as written, so every
+sub-module is a unit of its own. The cells below come from the flow's own
+``synth`` target run for each unit with this config.
+
+===============  ===================  ======  =======================================
+Unit             Module               Cells   Outputs
+===============  ===================  ======  =======================================
+``bitrec_cand``  ``lvt_bitrec_cand``  13,225  registered (search and hunt tables)
+``bitrec_nco``   ``lvt_bitrec_nco``   8,667   decisions combinational, origin registered
+``bitrec_time``  ``lvt_bitrec_time``  6,123   registered
+``bitrec_line``  ``lvt_bitrec_line``  4,884   combinational
+``bitrec_wide``  ``lvt_bitrec_wide``  4,155   registered
+``bitrec_i2c``   ``lvt_bitrec_i2c``   470     combinational
+``bitrec_spi``   ``lvt_bitrec_spi``   361     combinational
+``dec_async``    ``lvt_dec_async``    2,330   combinational
+``dec_sync``     ``lvt_dec_sync``     1,381   combinational
+``fe_reg``       ``lvt_fe_reg``       1,140   registered
+===============  ===================  ======  =======================================
+
+``lvt_bitrec`` passes only ``SPC`` and ``DECISION_LANES`` down, and
+``lvt_bitrec_wide`` declares no parameter, so every part takes exactly the
+values it has inside the small build. The seven parts of bit recovery add up
+to 37,885 cells, fewer than the 41,520 of ``lvt_bitrec`` synthesized whole.
+
+The own logic of ``lvt_bitrec`` and of ``lvt_slot`` is not laid out, as the
+top glue is not. In ``lvt_bitrec`` it is the mode decode, the stage 5
+registers of the line samples, the break marker and the output register with
+its mode select. In ``lvt_slot`` it is the line override, the two-clock
+enable and restart pipeline of the decoders and the decoder select. The
+flow's synthesis with the sub-modules as black boxes (``SYNTH_BLACKBOXES``)
+gives 420 cells (114 flops) for the first and 405 cells (4 flops) for the
+second. Their paths are timed only in ``make synth-small``.
+
+The candidate stage, the timing constants and the wide count register their
+outputs, so the tables, constants and far points of the loop in
+``lvt_bitrec_nco`` come from flops. Its decisions, like those of the SPI and
+I2C units, leave it unregistered and reach the output register of
+``lvt_bitrec`` through the mode select. The outputs of ``lvt_bitrec_line``
+and the restart of the loop are combinational as well. On these boundaries a
+part is timed only against the budgets of the SDC below, which give each
+side a fifth of the period.
 
 The settings common to every unit are:
 
 - slang front end, ``SYNTH_ARGS = -noabc`` so that adders keep the flow's
   Kogge-Stone structure, and a memory over 4,096 bits stops synthesis
-- core utilization 40% with a square core placed 20 µm inside the die, which
-  keeps the smallest unit's core well above the 100 µm that the power ring
-  needs, and a placement density of 0.60
+- core utilization 40% with a square core placed 20 µm inside the die, and a
+  placement density of 0.60. This keeps every core at the 100 µm or more
+  that the power ring needs except that of ``bitrec_spi`` (93.6 x 90.7 µm),
+  where the power grid step still ran with no warning
 - the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners, hold repaired
   with a margin of 0.2 ns
 - one free site on each side of every cell in global and detailed placement
@@ -272,7 +323,9 @@ Not run
 
 - KLayout DRC and LVS of the layouts. The router's own DRC is the only
   physical check.
-- ``lvt_tree``, ``lvt_seq`` and ``lvt_slot`` have not finished layout.
+- ``lvt_tree``, ``lvt_seq`` and ``lvt_slot`` have not finished layout, and
+  the parts of the slot (see Layout flow) have no row yet.
+- The own logic of ``lvt_bitrec`` and ``lvt_slot`` is not laid out.
 - ``lvt_stamp`` and ``lvt_front`` were not laid out again with the cell
   padding and the routing reserve.
 - The top level glue of the small build (``lvt_top``, 1,299 cells, and
