@@ -907,7 +907,8 @@ Mutant rows and baselines (59 jobs, 30 rows not judged)  2,251
   ``seq``, ``tree``, ``regs`` and ``front`` testbenches have coroutines of
   10,000 to 21,000 lines in the same way. Verilator refuses to keep these
   tasks apart (``-fno-inline-funcs`` stops with IMPURE, because the tasks use
-  module variables), so only a change to the testbenches can cut this.
+  module variables), so only a change to the testbenches can cut this. The
+  testbenches have since been changed (see Unit testbench classes).
 - A mutant row built its unit testbench from scratch, because ``-j 1`` put
   all generated code into one C++ file, so a one-line fault changed that file
   and missed the compiler cache.
@@ -1001,6 +1002,89 @@ A 2-core run (``taskset -c 6,7 make ci JOBS=2``) was started beside it and
 stopped after 16 minutes, because its compiles got about 10% of each of the
 two cores at that load and the run could not have ended in the time left.
 For those 16 minutes the 8-job run shared the machine with it.
+
+Unit testbench classes
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ``bitrec``, ``seq``, ``tree`` and ``front`` testbenches keep their state,
+stimulus, reference calls and checks in a class declared inside the
+testbench module, and the ``initial`` block only creates it and calls its
+``main`` task. Verilator compiles each class method as a C++ function of its
+own, whereas it inlined every module task into the ``initial``
+coroutine. The clock, the DUT and the monitors in ``always`` blocks stay
+module items, and the class methods drive and read the module's signals
+directly. The tasks, their order and every call of the random generator are
+unchanged, so each run prints the same lines as before.
+
+We ran each suite script before and after the change, one suite at a time
+and both sides of a suite within about 30 minutes, with the compiler cache
+off (``CCACHE_DISABLE=1``) and
+``TIMEFORMAT='%R %U %S'; time nice -n 10 taskset -c 2-7 bash dv/unit/<unit>/run.sh``,
+at a load average of 13 to 23. The CPU figure is user and system seconds of
+the whole script (both builds and every run).
+
+==========  ==================  ==========  =========  ===========  ==========
+Suite       Coroutine (lines)   CPU before  CPU after  Wall before  Wall after
+==========  ==================  ==========  =========  ===========  ==========
+``bitrec``  91,207              703         270        428          150
+``seq``     108,186             351         241        395          230
+``tree``    21,580              134         116        143          100
+``front``   10,572              100         98         104          81
+==========  ==================  ==========  =========  ===========  ==========
+
+The coroutine column is the ``initial`` block of the large build before the
+change, summed over the parts that Verilator splits it into. After the
+change no ``initial`` coroutine is longer than 20 lines.
+
+- The largest generated C++ file of ``bitrec`` went from 7.4 MB (89,871
+  lines, the coroutine) to 1.3 MB (18,665 lines, the RTL's own
+  ``_act_sequent``), and all of its C++ from 14.0 MB to 6.2 MB. Verilator's
+  build step took 308 s and 280 s before and 68 s and 66 s after, for the
+  large and small builds.
+- The ``front`` saving is small. Verilator's build step took 52 s and 48 s
+  of wall time before and 32 s and 25 s after, for the large and small
+  builds, but the whole suite saved only 2 s of CPU.
+- The largest function left in ``tree`` is the reference model's ``step``
+  (10,878 lines), which the change does not touch.
+- The ``bitrec`` runs alone, one after the other on the binaries of each
+  side, took 85 s (large) and 90 s (small) of CPU before and 80 s and 103 s
+  after. We ran the small build's eleven tests again with the two sides
+  alternating test by test, and they took 102 s before and 100 s after, so
+  the run time has not changed.
+- ``tb_regs`` was changed in the same way and halved its generated C++, but
+  its suite took 112 s of CPU against 113 s before, so it keeps its module
+  tasks.
+- With the compiler cache off, every build also compiles the Verilator
+  runtime, which ``make ci`` takes from the cache after its first build. That
+  part is the same on both sides. We did not time the suites with the cache
+  on.
+
+In the earlier ``tb_front`` the length of a long bubble was a variable with
+an initializer inside the ``initial`` block. Such a variable is static, so
+the length was drawn once at time zero and every long bubble of a run has
+the same length. The class keeps that draw in a module variable, because a
+draw at every bubble would change the stimulus of every seed. A bubble
+length drawn at every bubble would be the stronger test, and is left for a
+separate change.
+
+To check that the suites are as strong as before, we compared the logs and
+planted one fault on copies of the tree.
+
+- Every run log of the four suites is the same before and after, apart from
+  Verilator's own report lines (22 ``bitrec`` runs, 6 ``seq`` runs, 22
+  ``tree`` runs and 4 ``front`` runs, with the same case list and the same
+  word, decision, marker and check counts).
+- We planted a fault in the SPI lane packer of a copy (the spacing after an
+  SPI decision set to ``DecisionFloor - 1`` instead of ``DecisionFloor``)
+  and ran the short ``bitrec`` list on the large build with the old and the
+  new testbench. Both failed ``spi_random`` seed 1 alone, with the same two
+  ERROR lines (an unexpected lane 1 decision and a missing ``MARK_RATE_ERR``
+  marker in the word at sample 47,648) ahead of the ``LanesSpaced``
+  assertion, and both passed the other ten tests with identical logs.
+- ``make mutants MUTANT="m23 m40" JOBS=2`` built the new testbench in its
+  copies, passed the baseline and killed both rows (60 s of CPU for the three
+  jobs). In earlier tries m03 was reported as line gone and m37 as proved
+  equivalent, as in the mutant results.
 
 Planned cases
 -------------
