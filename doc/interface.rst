@@ -673,8 +673,11 @@ Signal                 Cycle  Meaning
 =====================  =====  ===================================================
 
 ``slot_enable_o`` and ``slot_restart_o`` are combinational from
-``line_tag_i``, ``epoch_i`` and the controller registers. Software reads the
-RUN state of every slot in ``STATUS``.
+``line_tag_i``, ``epoch_i``, ``test_i`` and the controller registers, and no
+APB input reaches them in the clock of a write. The end of a self-test session
+(``bist_end``, the session's last clock) sends every slot to IDLE from the
+clock after ``bist_end``, which is also the clock in which ``test_i`` falls.
+Software reads the RUN state of every slot in ``STATUS``.
 
 Commit, arm and flush
 ---------------------

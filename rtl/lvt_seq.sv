@@ -75,16 +75,25 @@ module lvt_seq
   end
 
   // A session ends with a disarm while test_i is high, or at the latest when test_i falls.
-  // Both send every slot to IDLE until the next commit.
+  // Both send every slot to IDLE until the next commit. The disarm is taken a clock late,
+  // which keeps the APB inputs out of the slot restart and bit recovery. It comes in the last
+  // clock of the session, and the first word from the sample port reaches bit recovery four
+  // clocks after the stop at the earliest.
   logic test_q;
+  logic session_disarm_q;
   logic session_stop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) test_q <= 1'b0;
-    else test_q <= test_i;
+    if (!rst_ni) begin
+      test_q           <= 1'b0;
+      session_disarm_q <= 1'b0;
+    end else begin
+      test_q           <= test_i;
+      session_disarm_q <= disarm_i && test_i;
+    end
   end
 
-  assign session_stop = (disarm_i && test_i) || (test_q && !test_i);
+  assign session_stop = session_disarm_q || (test_q && !test_i);
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -669,5 +678,8 @@ module lvt_seq
   `LVT_ASSERT(OverrunNeedsFullWord, loop_overrun |-> chain_advance[SeqSteps-2])
   `LVT_ASSERT(TriggerWithValidTag, trigger_o |-> tag_o.valid)
   `LVT_ASSERT(NoResultAfterFlush, commit_i || disarm_i |=> !trigger_o && !rearm_o)
+  `LVT_ASSERT(SessionStopAfterDisarm, disarm_i && test_i |=> session_stop)
+  `LVT_ASSERT(SessionEndsAfterDisarm, disarm_i && test_i |=> !test_i)
+  `LVT_ASSERT(SessionStopOnlyAfterEnd, session_stop |-> $past(test_i) && !test_i)
 
 endmodule
