@@ -68,10 +68,6 @@ module tb_front;
       .qual_pos_o    (qual_pos)
   );
 
-  // The length of a long bubble is drawn once at time zero and kept for the
-  // whole run. The random stream of every seed starts with this draw.
-  int bubble_gap = $urandom_range(2, 12);
-
   // TESTBENCH
   // The stimulus and checks are class methods, because Verilator inlines every
   // task of a module into its caller and the C++ compiler then spends most of
@@ -340,6 +336,7 @@ module tb_front;
 
         // occasional long bubble
         if ($urandom_range(0, 199) == 0) begin
+          int bubble_gap = $urandom_range(2, 12);
           for (int b = 0; b < bubble_gap; b++) begin
             sample_valid = 1'b0;
             sample = '0;

@@ -451,6 +451,7 @@ package seq_tb_pkg;
     bit restart[NSL];
     bit run[NSL];
     bit test_before;
+    bit session_disarm_before;  // DISARM during a session, one clock old
 
     function new();
       reset();
@@ -468,16 +469,19 @@ package seq_tb_pkg;
       run_history.delete();
       repeat (RunLag * NSL) run_history.push_back(0);
       test_before = 0;
+      session_disarm_before = 0;
     endfunction
 
     // Outputs of this clock from the word at the bitrec input, then the commit of this clock.
     // During a self-test session every slot restarts into TEST at each commit, and the end of
-    // the session (a DISARM while it runs, or the session flag falling) idles every slot.
+    // the session (a DISARM while it runs, or the session flag falling) idles every slot. The
+    // DISARM takes effect in the clock after its write.
     function void step(bit commit, bit new_active[NSL], bit line_valid, bit line_current,
                        bit test = 0, bit disarm = 0);
       bit session_end;
       bit restart_word;
-      session_end = (disarm && test) || (test_before && !test);
+      session_end = session_disarm_before || (test_before && !test);
+      session_disarm_before = disarm && test;
       test_before = test;
       for (int s = 0; s < NSL; s++) begin
         run[s] = run_history[s];

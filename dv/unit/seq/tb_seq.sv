@@ -906,8 +906,8 @@ module tb_seq;
       session_test  = 1'b0;
       single_shot_i = 1'b0;
       settle(20);
-      expect_that(all_logged(slot_enable_log, '0) && all_logged(slot_restart_log, '0),
-                  "session end: every slot idle from the DISARM on");
+      expect_that(all_logged(slot_enable_log, '0, 1) && all_logged(slot_restart_log, '0),
+                  "session end: every slot idle from the clock after the DISARM");
       expect_that(slot_run_o == '0, "session end: no slot in RUN");
 
       // The next commit wakes the slots by their activity
