@@ -14,10 +14,11 @@ TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/model/*.sv dv/tb/*.svh) $(wildcard dv/
 
 # The C++ is compiled at -O1 rather than Verilator's -Os. The large build then
 # takes about 30% less compile time, and spi_random ran 15% faster.
-VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(TB_JOBS) \
+VFLAGS_PLAIN := --binary --timing --assert --x-assign unique --x-initial unique -j $(TB_JOBS) \
   --timescale 1ns/1ps --top-module tb_top -Wno-fatal -Wno-lint -Wno-style \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
   +incdir+dv/model +incdir+dv/tb +incdir+dv/tests +incdir+rtl -o Vtb_top
+VFLAGS := $(VFLAGS_PLAIN)
 
 TB_BINARIES := build/tb-large/Vtb_top build/tb-small/Vtb_top
 
@@ -31,6 +32,13 @@ COVERAGE_DIR ?= build/coverage
 ifeq ($(COVERAGE),1)
 VFLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
 endif
+
+# The random runs of thousands of frames take most of the top-level time, and
+# coverage doubles it. With COVERAGE=1 they run on a second build of each
+# testbench without coverage (build/tb-<build>-plain) and write no coverage
+# file, and every other run measures.
+PLAIN_NUMBERS := $(if $(filter 1,$(COVERAGE)),$(shell grep -v -e '^[[:space:]]*\#' -e '^[[:space:]]*$$' \
+  $(LIST) | awk '/FRAMES=[0-9][0-9][0-9][0-9]/ { print NR }'))
 
 build/tb-%/coverage: FORCE
 	@mkdir -p $(@D)
@@ -47,8 +55,10 @@ list_entries = $(shell grep -v -e '^[[:space:]]*\#' -e '^[[:space:]]*$$' $(1) | 
 TB_ENTRIES := $(call list_entries,$(LIST))
 TB_RESULTS := $(foreach entry,$(TB_ENTRIES),$(RUN_DIR)/$(firstword $(subst :, ,$(entry))).result)
 tb_results = $(foreach entry,$(filter %:$(1),$(TB_ENTRIES)),$(RUN_DIR)/$(firstword $(subst :, ,$(entry))).result)
+tb_binary = build/tb-$(2)$(if $(filter $(1),$(PLAIN_NUMBERS)),-plain)/Vtb_top
 $(foreach entry,$(TB_ENTRIES),$(eval \
-  $(RUN_DIR)/$(firstword $(subst :, ,$(entry))).result: build/tb-$(lastword $(subst :, ,$(entry)))/Vtb_top))
+  $(RUN_DIR)/$(firstword $(subst :, ,$(entry))).result: \
+  $(call tb_binary,$(firstword $(subst :, ,$(entry))),$(lastword $(subst :, ,$(entry))))))
 
 .DELETE_ON_ERROR:
 
@@ -63,14 +73,27 @@ build/tb-small/Vtb_top: $(TB_DEPENDS) build/tb-small/coverage
 	  -f rtl/small.f $(TB_SOURCES) > $(@D)/build.log 2>&1,$(@D)/build.time) \
 	  || { tail -30 $(@D)/build.log; exit 1; }
 
+build/tb-large-plain/Vtb_top: $(TB_DEPENDS)
+	@mkdir -p $(@D)
+	@$(call timed,$(VERILATOR) $(VFLAGS_PLAIN) --Mdir $(@D) -f rtl/large.f $(TB_SOURCES) \
+	  > $(@D)/build.log 2>&1,$(@D)/build.time) || { tail -30 $(@D)/build.log; exit 1; }
+
+build/tb-small-plain/Vtb_top: $(TB_DEPENDS)
+	@mkdir -p $(@D)
+	@$(call timed,$(VERILATOR) $(VFLAGS_PLAIN) +define+LVT_BUILD_SMALL --Mdir $(@D) \
+	  -f rtl/small.f $(TB_SOURCES) > $(@D)/build.log 2>&1,$(@D)/build.time) \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
 $(RUN_DIR)/%.result:
 	@mkdir -p $(@D)
 	@line="$$(grep -v -e '^[[:space:]]*#' -e '^[[:space:]]*$$' $(LIST) | sed -n '$*p')"; \
 	set -- $$line; name=$$1; build=$$2; seed=$$3; shift 3; \
 	log=$(RUN_DIR)/$$name-$$build-$$seed.log; TIMEFORMAT='%R %U'; cover=; \
-	if [ "$(COVERAGE)" = 1 ]; then mkdir -p $(COVERAGE_DIR); cover=top-$$build-$*-$$name-$$seed.dat; \
-	  echo $$cover >> $(COVERAGE_DIR)/expected.list; cover=+verilator+coverage+file+$(COVERAGE_DIR)/$$cover; fi; \
-	if [ -x build/tb-$$build/Vtb_top ] && { time build/tb-$$build/Vtb_top +TEST=$$name +SEED=$$seed \
+	binary=build/tb-$$build$(if $(filter $*,$(PLAIN_NUMBERS)),-plain)/Vtb_top; \
+	if [ "$(COVERAGE)" = 1 ] && [ -z "$(filter $*,$(PLAIN_NUMBERS))" ]; then mkdir -p $(COVERAGE_DIR); \
+	  cover=top-$$build-$*-$$name-$$seed.dat; echo $$cover >> $(COVERAGE_DIR)/expected.list; \
+	  cover=+verilator+coverage+file+$(COVERAGE_DIR)/$$cover; fi; \
+	if [ -x $$binary ] && { time $$binary +TEST=$$name +SEED=$$seed \
 	  +verilator+seed+$$seed +verilator+rand+reset+2 $$cover "$$@" > $$log 2>&1; } 2> $@.time \
 	  && grep -q "^PASS $$name" $$log; then result=PASS; else result=FAIL; fi; \
 	printf '%s %-20s %-6s seed %-5s %6ss  %s\n' $$result $$name $$build $$seed \
