@@ -4,7 +4,7 @@ Implementation
 The block is built for IHP SG13G2 with the stock OpenROAD flow scripts at one
 64 MHz clock (15.625 ns). The large build is synthesized and timed as a whole
 but not laid out. The small build is laid out unit by unit, because the whole
-small top has 106,949 cells after synthesis (``make synth-small``), far over
+small top has 127,182 cells after synthesis (``make synth-small``), far over
 the 40,000 cells that one layout run may take.
 
 Units and sizes
@@ -12,30 +12,43 @@ Units and sizes
 
 ``make synth-small`` synthesizes the small build with ``syn/synth.tcl`` and
 keeps each unit as its own level. The table gives its cells and the worst
-setup slack of each unit's endpoints at the slow corner before placement.
-The slot row adds up bit recovery, both decoders and the field-event register
-of one slot. The run was made on the RTL of commit 004cde7, before the
-rebuilt bit recovery loop and the self-test test points, and was not repeated
-on this version.
+setup slack of each unit's endpoints at the slow corner before placement,
+from the run on this version's RTL. Bit recovery, the decoders and the
+field-event register are given for both slots together, and ``lvt_slot`` is
+the slot's own logic.
 
-===========  =======  ==============  ======================
-Unit         Cells    Area (µm²)      Setup slack, slow (ns)
-===========  =======  ==============  ======================
-lvt_front    5,079    70,138          11.401
-lvt_slot     23,183   261,060         3.503 (``lvt_bitrec``)
-lvt_tree     14,970   172,908         8.149
-lvt_seq      14,714   188,604         4.623
-lvt_stamp    930      16,707          7.019
-lvt_regs     11,923   249,993         9.367
-lvt_bist     11,665   187,406         8.244
-top glue     1,302    22,625          9.902
-whole top    106,949  1,430,501       3.503
-===========  =======  ==============  ======================
+=============  =======  ==============  ======================
+Unit           Cells    Area (µm²)      Setup slack, slow (ns)
+=============  =======  ==============  ======================
+lvt_front      5,102    70,376          11.401
+lvt_bitrec     53,289   715,743         1.799
+lvt_dec_async  3,617    39,070          8.558
+lvt_dec_sync   2,087    21,570          9.281
+lvt_fe_reg     1,556    23,468          7.375
+lvt_slot       762      7,628           13.561
+lvt_tree       14,846   171,940         7.997
+lvt_seq        19,412   252,708         5.796
+lvt_stamp      930      16,707          6.900
+lvt_regs       11,935   250,051         9.381
+lvt_bist       12,343   203,943         8.367
+top glue       1,303    22,634          13.561
+whole top      127,182  1,795,837       1.799
+=============  =======  ==============  ======================
+
+Setup is met at both corners (1.799 ns slow, 8.306 ns fast) and hold at
+both (0.107 ns at the fast corner). The worst path runs around the bit
+recovery loop, from ``u_nco.far_q`` to ``origin[7]`` of slot 0 through 41
+cells. The version before had -0.845 ns and 478 failing endpoints, from
+``paddr_i[6]`` through the DISARM decode and the slot controllers into the
+hunt table of slot 1. That path came from the DISARM that ends a self-test
+session, which stopped the slots in the clock of the write. ``lvt_seq`` now
+registers it, and a query of OpenSTA from every APB input to every register
+of ``u_bitrec`` and ``u_slot`` finds no path.
 
 Every unit is laid out on its own with the small build's parameters. The top
-glue (``lvt_top`` and ``lvt_rst_sync``) is not laid out. On that RTL every unit
-stayed under 40,000 cells. The rebuilt bit recovery takes ``lvt_slot`` past
-the limit (see Results).
+glue (``lvt_top`` and ``lvt_rst_sync``) is not laid out. Bit recovery of one
+slot has 41,520 cells in the flow's own synthesis, past the 40,000 cells of
+one layout run, so the slot is laid out in parts (see Layout flow).
 
 Unit timing
 -----------
@@ -397,7 +410,7 @@ What was run
 ======================  =======  =========================================================
 Run                     RTL      Result
 ======================  =======  =========================================================
-``make synth-small``    004cde7  106,949 cells, every unit above 1.56 ns of setup slack
+``make synth-small``    3bb1b59  127,182 cells, 1.799 ns setup slack, met
 ``make synth-unit``     mixed    ``lvt_slot`` -0.990 ns, the other units meet 1.56 ns
 ``make synth``          004cde7  -0.387 ns in ``lvt_bitrec`` (loop before the rebuild)
 ``make synth``          earlier  -3.054 ns from ``penable_i`` (version before this one)

@@ -894,7 +894,17 @@ Coverage
 ``make coverage`` runs the unit suites and the top-level list of both builds
 once, with Verilator's line coverage (``--coverage-line``) and the covergroups
 (``--coverage-user``) built in, and ``make ci`` does the same in its only test
-pass. Each run writes a coverage file of its own to ``build/coverage`` and adds
+pass. The twenty random runs of 2,500 frames are the exception. They run on a
+second build of each top-level testbench without coverage
+(``build/tb-<build>-plain``) and write no coverage file, because coverage
+doubles their run time and they take most of the top-level CPU. Each protocol
+and build has a 250-frame random run that measures instead. In the 2-core run
+of the version before (see Measured runs), 7 bins had been hit by the long
+random runs and by none of the 45 other runs finished by then: six error
+fields of CAN and LIN and the three-decision word of the large build. The
+2,500-frame runs hit each of them between 1 and 891 times, so the short runs
+are expected to carry them, and the coverage report of ``make ci`` shows
+whether they do. Each run writes a coverage file of its own to ``build/coverage`` and adds
 its name to ``build/coverage/expected.list``. ``dv/coverage/report.py`` merges
 the files with ``verilator_coverage --write`` and reports the files of
 ``rtl/``. The testbench, the model and the simulator library are not
@@ -1095,8 +1105,8 @@ Line and branch coverage roughly doubles the run time, and the property binds
 cost nothing measurable. Most of the simulation time is the RTL's own
 evaluation (the ``_act_comb``, ``_nba_comb`` and ``_nba_sequent`` functions,
 80% of the ``perf`` samples of the coverage build), where coverage adds a
-counter to every block. Coverage stays on in every run of ``make ci``,
-because the line and branch figures need all of them.
+counter to every block. Coverage was first kept on in every run of ``make
+ci``. The long random runs now use a build without it (see Coverage).
 
 We also built the ``make ci`` testbench with the C++ at -O2. The build took
 1,344 s of CPU against 667 s at -O1, and the run took 118.6 s against 108.6 s

@@ -100,7 +100,8 @@ against the reference model.
 | Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks, uniform sample | at least 90% | 63.9% of a sample of 8,192 of this version's 782,873 collapsed faults (95% interval 62.8% to 64.9%), `lvt_seq` 65.0%, `lvt_tree` 62.0%, missed | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"` |
 | Self-test stuck-at coverage, every collapsed fault | at least 90% | 61.9% of 701,121 faults on the version before this one, missed. The full run was not made on this version | `make bist-coverage` |
 | 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | -0.990 ns in `lvt_slot` (bit recovery), missed. Every other unit in the implementation note's table meets it | `make synth-unit` |
-| 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on the version before this one, missed | `make synth` |
+| 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on the version before this one, missed. That path is cut in this version, which was not run | `make synth` |
+| 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 1.799 ns (bit recovery loop), met. The version before had -0.845 ns from `paddr_i[6]` into the bit recovery tables | `make synth-small` |
 | Layout of `lvt_stamp`, `lvt_front`, `lvt_regs` and `lvt_bist`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner). `lvt_bist` ran on the RTL before this version's comparator observation points | `make pnr`, `make pnr-report` |
 | Layout of `lvt_tree` and `lvt_seq`, small build | as above | not finished. Both runs, on the RTL before this version's observation points, were stopped in global routing | `make pnr-tree`, `make pnr-seq` |
 | Layout of `lvt_slot`, small build | as above | not laid out. The flow's synthesis gives 47,103 cells, past the 40,000 at which a block is laid out in parts | `make pnr-slot` |
@@ -148,10 +149,13 @@ built yet, with its reason.
   of bit recovery per slot against 1.56 ns and 20,000 cells. Each of the
   three chained table picks still compares 8-bit positions against the
   resync bounds.
-- The whole large build misses 64 MHz on a path from `penable_i` into the
-  bit recovery tables (`make synth`, version before this one). A DISARM or
-  commit write restarts the slots in the clock of the write, so the APB
-  input budget and the bit recovery tables share one clock.
+- The whole large build missed 64 MHz on a path from `penable_i` into the
+  bit recovery tables (`make synth`, version before this one). The
+  DISARM that ends a self-test session stopped the slots in the clock of
+  the write. The stop is now registered, and `make synth-small` finds no
+  path from an APB input into a slot, but `make synth` was not run again
+  because it takes about two hours of one core. Its worst path will then be
+  the bit recovery loop of the item above.
 - The self-test misses its 90% stuck-at target. About half of the
   comparators of a random period select a field that no generated lane
   carries, and the counters and timers have no control points inside them.
