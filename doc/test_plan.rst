@@ -1147,6 +1147,7 @@ earlier version                 8           4,098      14,397    12 to 20     co
 this version, ``.ci/run``       8           3,458      15,278    9 to 27      complete, clean clone
 earlier version, fresh clone    8                                14.7 to 30   stopped unfinished
 earlier version, 2 cores        2                                14.7 to 30   stopped unfinished after 16 min
+version before, 2 cores         2                                15 to 25     stopped unfinished after 94 min
 ==============================  ==========  =========  ========  ===========  ==================================
 
 The 3,458 s run misses the half-hour aim by almost a factor of two. On 2
@@ -1154,6 +1155,17 @@ free cores its CPU time alone needs at least 7,640 s (127 minutes), and the
 solver time of the random runs comes on top, so a 2-core run would pass the
 120-minute limit. That figure is a projection, because no 2-core run has
 finished.
+
+The second 2-core run was ``.ci/run`` on a clean clone of the version before
+this one (commit 03c6d04) with an empty HOME, pinned to two cores with
+``taskset -c 0,1``, so ``make ci`` took 2 jobs. The other six cores ran two
+layouts and other builds at the same time, so its CPU seconds are inflated by
+the shared caches and memory. After 94 minutes it had built both top-level
+testbenches and finished 19 of the twenty 2,500-frame random runs and 45 of
+the other 90 top-level runs, and the first unit suite (``bitrec``) was
+running. It was stopped to free the cores. The
+finished top-level runs took 5,427 s of CPU, 4,936 s of it in the random
+runs. It would have passed the 120-minute limit at that load.
 
 The fresh-clone run was started with an empty compiler cache, and it was
 stopped before its top-level runs and most mutant rows had finished. The
