@@ -103,8 +103,8 @@ against the reference model.
 | 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on the version before this one, missed. That path is cut in this version, which was not run | `make synth` |
 | 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 1.799 ns (bit recovery loop), met. The version before had -0.845 ns from `paddr_i[6]` into the bit recovery tables | `make synth-small` |
 | Layout of `lvt_stamp`, `lvt_front`, `lvt_regs` and `lvt_bist`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner). `lvt_bist` ran on the RTL before this version's comparator observation points | `make pnr`, `make pnr-report` |
-| Layout of `lvt_tree` and `lvt_seq`, small build | as above | not finished. Both runs, on the RTL before this version's observation points, were stopped in global routing | `make pnr-tree`, `make pnr-seq` |
-| Layout of `lvt_slot`, small build | as above | not laid out. The flow's synthesis gives 47,103 cells, past the 40,000 at which a block is laid out in parts | `make pnr-slot` |
+| Layout of `lvt_tree` and `lvt_seq`, small build | as above | not finished, second runs. Global routing ended with no overflow in both. After it the slow corner had 2.81 ns of setup slack in `lvt_tree` and -0.02 ns in `lvt_seq`, missed. Detailed routing had not converged when this table was written (see the implementation note) | `make pnr-tree`, `make pnr-seq` |
+| Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | `bitrec_spi`, `bitrec_i2c` and `dec_async` pass, least setup slack 2.087 ns (`dec_async`, slow corner). The other seven parts are not finished | `make pnr` |
 | Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes, two records checked, on an earlier version (before the rebuilt bit recovery) | `make gls` |
 | CI wall time, 8 jobs | half an hour | 3,458 s (15,278 s of CPU) from `.ci/run` on a clean clone at a load average of 9 to 27, missed | `make ci` |
 | CI wall time, 2 cores | within the 120-minute limit of `.ci/run` | not measured. A run pinned to 2 cores was stopped unfinished, and the CPU time of the 8-job run alone needs at least 7,640 s there | `make ci JOBS=2` |
@@ -137,8 +137,10 @@ OpenROAD flow with the IHP kit must be on the machine.
 | `make bist-coverage` | stuck-at fault simulation of the TREE session (not in CI) |
 
 `make ci` ends with its wall and CPU time. Known failing tests go in
-`dv/tests/tests_known.list` with their reasons, and it holds none in this
-version.
+`dv/tests/tests_known.list` with their reasons, and it holds one in this
+version (see Known issues). In `make ci` the twenty 2,500-frame random runs
+use a testbench build without coverage, and a 250-frame random run per
+protocol and build measures coverage in their place.
 
 ## Known issues
 
@@ -159,10 +161,18 @@ built yet, with its reason.
 - The self-test misses its 90% stuck-at target. About half of the
   comparators of a random period select a field that no generated lane
   carries, and the counters and timers have no control points inside them.
-- The layouts of `lvt_tree` and `lvt_seq` are not finished, because both
-  runs were stopped in global routing.
-- `lvt_slot` is not laid out. Its 47,103 cells are too many for one layout
-  run, so it would need splitting into bit recovery and decoders.
+- The layouts of `lvt_tree` and `lvt_seq` are not finished. Their second
+  runs got through global routing but had not converged in detailed routing
+  when this README was written.
+- The `lvt_seq` layout has -0.02 ns of setup slack at the slow corner after
+  global routing, on the branch loop from `u_count.timer_passed_o` to
+  `trig_source_o[2]` (43 cells, 14 of them placement buffers). A sequencer
+  layout with negative slack has to be fixed in the RTL, and that fix is not
+  made yet.
+- The slot is laid out as ten parts, because bit recovery alone has 41,520
+  cells. Seven parts have not finished, the own logic of `lvt_bitrec` and
+  `lvt_slot` (825 cells) is not laid out, and the unregistered boundaries
+  between the parts are timed only against the budgets of `syn/pnr.sdc`.
 - The `lvt_bist` layout predates this version's comparator observation
   points, so it must be run again.
 - KLayout DRC and LVS were not run. The router's own DRC is the only
@@ -194,6 +204,10 @@ built yet, with its reason.
   only from the word of the false start's sample and the word before, so an
   earlier edge is skipped. This can only happen with a sample point of more
   than SPC samples.
+- `lin_random` in the large build with seed 263 and 250 frames fails its own
+  check that the slot under test gave a record, and is in
+  `dv/tests/tests_known.list`. The model and the design agree on all 104
+  records of the run.
 - The top-level tests of `make test` reach 65,536 samples per bit. Frames at
   exactly 2^24 run only in the bit recovery unit test and in
   `make test-long`.
