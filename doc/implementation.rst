@@ -295,23 +295,51 @@ runs from the field-event generator flop ``g_slot[0].u_field.gen_q[12]`` to
 ``fe_gen_lane_o[60]``. The worst hold path of both units at the fast corner
 is a register that holds its own value.
 
-The other three units have no row in the table above.
+The slot's parts and the two units of the second runs follow. They ran on
+the RTL of commit 03c6d04, which differs from this version only by the
+registered session-end stop in ``lvt_seq`` (one flop and its gate). The slot's
+parts had two threads each at nice 10, the decoders two at nice 5, and
+``lvt_tree`` and ``lvt_seq`` three each, beside other builds and two runs of
+``make ci``, so the minutes are long.
 
-==========  ======  =======  =======  ==============================================
-Unit        Cells   Threads  RTL      State
-==========  ======  =======  =======  ==============================================
-lvt_tree    18,512  1        d614503  stopped in global routing, unfinished
-lvt_seq     18,381  1        d614503  stopped in global routing, unfinished
-lvt_slot    47,103  2        d614503  over the cell limit, no finished layout
-==========  ======  =======  =======  ==============================================
+===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======
+Unit         Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads
+===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======
+bitrec_spi   361     422     4,006       0.47   134.1 x 134.1  5.710       7.926       0.455      0.229      0    0         19       2
+bitrec_i2c   470     511     4,915       0.43   148.8 x 148.8  5.042       7.692       0.339      0.189      0    0         19       2
+dec_async    2,330   2,290   24,663      0.41   288.2 x 288.2  2.087       6.500       0.419      0.200      0    0         120      2
+dec_sync     1,381   1,446   14,582      0.43   227.6 x 227.6  2.715       6.762       0.444      0.200      0    0         84       2
+lvt_tree     18,488  18,719  216,391     0.40   774.8 x 774.8  2.989       7.781       0.508      0.207      0    0         208      3
+===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======
 
-The flow's synthesis of ``lvt_slot`` gives 47,103 cells (569,194 µm², of
-which 8,661 are ``sg13g2_buf_1``), against 23,183 in the ``make
-synth-small`` table, which predates the rebuilt bit recovery. That is over
-the 40,000 cells that one layout run may take, so ``make pnr-report`` fails
-the unit on its size whatever the routing gives. The slot would have to be
-laid out in parts, with bit recovery apart from the decoders and the
-field-event register.
+``lvt_tree`` meets every target in its second run. Its detailed routing
+left 13,332, 6,440, 6,003, 285, 6 and 0 violations after its six passes. Antenna repair then inserted 2 diodes, and the router closed
+again with no violation. The worst setup path at the slow corner is the
+recovery check of ``rst_ni`` into the condition leaf flops.
+
+The other units had not finished when this note was written.
+
+===========  ======  =======  ==================================================================
+Unit         Cells   Threads  State
+===========  ======  =======  ==================================================================
+lvt_seq      22,488  3        detailed routing, 17,002, 7,805 and 7,138 violations after three passes
+bitrec_cand  13,225  2        global routing
+bitrec_wide  4,155   2        global routing
+bitrec_nco   8,667   2        not started
+bitrec_line  4,884   2        not started
+bitrec_time  6,123   2        not started
+fe_reg       1,140   2        not started
+===========  ======  =======  ==================================================================
+
+Global routing of ``lvt_tree`` and ``lvt_seq`` ended with no overflow on any
+layer (35% of the routing resource used in each). After the repair that
+follows it, the slow corner had 2.81 ns of setup slack in ``lvt_tree`` and
+-0.02 ns in ``lvt_seq``, with the parasitics of global routing. The failing
+path of ``lvt_seq`` runs from ``u_count.timer_passed_o`` through the branch
+loop to ``trig_source_o[2]``, 42 cells after the flop, 14 of them buffers that placement
+added, and arrives at 16.32 ns against a required time of 16.31 ns. A
+sequencer layout with negative slack must be fixed in the RTL. The fix is not
+made yet, and the final slack after detailed routing is not known.
 
 Synthesis of the large build
 ----------------------------
@@ -421,16 +449,19 @@ Run                     RTL      Result
 ``make pnr-tree``       d614503  stopped in global routing
 ``make pnr-seq``        d614503  stopped in global routing
 ``make pnr-slot``       d614503  47,103 cells, over the limit
+``make pnr-tree``       03c6d04  second run, pass, 2.989 ns setup slack at the slow corner
+``make pnr-seq``        03c6d04  second run, unfinished, -0.02 ns after global routing
+``make pnr``, slot      03c6d04  ``bitrec_spi``, ``bitrec_i2c``, ``dec_async``, ``dec_sync`` pass, six parts unfinished
 ``make gls``            004cde7  pass, two records
 ======================  =======  =========================================================
 
 The following were not run:
 
-- ``make synth``, ``make synth-small`` and ``make gls`` on this version's
-  RTL.
-- Layout of ``lvt_bist``, ``lvt_tree`` and ``lvt_seq`` on this version's
-  RTL, and a finished layout of ``lvt_tree``, ``lvt_seq`` or ``lvt_slot``
-  on any version.
+- ``make synth`` and ``make gls`` on this version's RTL.
+- Layout of ``lvt_bist`` on this version's RTL, and a finished layout of
+  ``lvt_seq`` or of six of the slot's ten parts (``bitrec_cand``,
+  ``bitrec_nco``, ``bitrec_time``, ``bitrec_line``, ``bitrec_wide`` and
+  ``fe_reg``) on any version.
 - KLayout DRC and LVS of the layouts. The router's own DRC is the only
   physical check.
 - The own logic of ``lvt_bitrec`` and ``lvt_slot`` is not laid out.

@@ -396,10 +396,11 @@ bist_frame          pass, 6 sessions, 160 to 1,131 records    pass, 6 sessions, 
                     after each, signatures equal              after each, signatures equal
 ==================  ========================================  ========================================
 
-In the same session we ran ``bist_start_record`` on this version (seeds 507
-and 508 from the list). It passes in both builds, with 4 sessions each
-whose START dropped the record due in the clock after it, so the failures
-in the corner probe table above belong to an earlier version.
+We also ran ``bist_start_record`` on its own on this version (seeds 507 and
+508 from the list). It passes in both builds, with 4 sessions each whose
+START dropped the record due in the clock after it, so the failures in the
+corner probe table above belong to an earlier version. Every probe of both
+tables also passed in the ``make ci`` runs of this version.
 
 ``dv/tests/tests_known.list`` holds the tests that fail, each with a line
 that gives the reason, and the README lists them as known issues. It runs
@@ -1144,17 +1145,33 @@ minutes.
 Run                             Jobs        Wall (s)   CPU (s)   Load         Result
 ==============================  ==========  =========  ========  ===========  ==================================
 earlier version                 8           4,098      14,397    12 to 20     complete
-this version, ``.ci/run``       8           3,458      15,278    9 to 27      complete, clean clone
+version before, ``.ci/run``     8           3,458      15,278    9 to 27      complete, clean clone
 earlier version, fresh clone    8                                14.7 to 30   stopped unfinished
 earlier version, 2 cores        2                                14.7 to 30   stopped unfinished after 16 min
 version before, 2 cores         2                                15 to 25     stopped unfinished after 94 min
+this version, ``.ci/run``       8           3,120      10,504    15 to 22     one new run failed (known list)
+this version, ``.ci/run``       8           3,000      10,366    14 to 22     complete, clean clone
 ==============================  ==========  =========  ========  ===========  ==================================
 
-The 3,458 s run misses the half-hour aim by almost a factor of two. On 2
-free cores its CPU time alone needs at least 7,640 s (127 minutes), and the
+The 3,458 s run of the version before missed the half-hour aim by almost a
+factor of two. On 2 free cores its CPU time alone needed at least 7,640 s
+(127 minutes), and the
 solver time of the random runs comes on top, so a 2-core run would pass the
 120-minute limit. That figure is a projection, because no 2-core run has
 finished.
+
+The two runs of this version were ``.ci/run`` on clean clones with an
+empty HOME, with two layouts and other builds running beside them. The
+first found the 250-frame ``lin_random`` run of seed 263 in the large build
+failing its own record check, and that run moved to the known list. The
+second, on the landed test lists, passed every job. Its top-level runs took
+4,827 s of CPU (user seconds), against 8,803 s in the table above: the
+twenty 2,500-frame random runs without coverage 2,331 s, the nine 250-frame
+measured runs 200 s, and the other runs 2,296 s. The two extra testbench
+builds took 767 s. The ``bitrec`` suite took 554 s and the mutant jobs
+1,991 s. Its CPU alone
+would take 86 minutes on 2 free cores, before the solver time, so the
+2-core time is still not well inside the limit, and it was not measured.
 
 The second 2-core run was ``.ci/run`` on a clean clone of the version before
 this one (commit 03c6d04) with an empty HOME, pinned to two cores with

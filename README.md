@@ -92,9 +92,9 @@ against the reference model.
 | Timestamp error against the model | 0 samples | 0 samples | `make test` |
 | Re-arm after holdoff expiry | within 2 clocks | 0 clocks late in every re-arm (`holdoff_edge`, `holdoff_min`, `event_holdoff`) | `make test` |
 | Frames missed at minimum gap with holdoff of SPC samples | none | none (`holdoff_gap`) | `make test` |
-| Random frames agreeing with the model | 5,000 per protocol and build | 5,000 per protocol and build, over two seeds (`uart_random`, `spi_random`, `can_random`, `lin_random`, `i2c_random`) | `make test` |
+| Random frames agreeing with the model | 5,000 per protocol and build | 5,000 per protocol and build, over two seeds (`uart_random`, `spi_random`, `can_random`, `lin_random`, `i2c_random`), and 250 more per protocol and build in a measured run (one of these fails its own check, see Known issues) | `make test` |
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 per protocol | `make xcheck` |
-| Line and branch coverage of `rtl/` | 90% each, every cover bin hit | 99.6% of lines and 99.2% of branches over 190 unit and top-level runs, 142 of 142 bins hit | `make coverage`, `make ci` |
+| Line and branch coverage of `rtl/` | 90% each, every cover bin hit | 99.6% of lines and 99.2% of branches over 193 unit and top-level runs (the 2,500-frame random runs do not measure), 142 of 142 bins hit | `make coverage`, `make ci` |
 | Formal proofs at small sizes | every proof passes | 5 of 5 (3 unbounded, 2 bounded at depths 7 and 8) | `make formal`, `make ci` |
 | Mutants | every one killed or proved equivalent | 41 killed, 0 survived, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows, in one `make ci` of this version | `make mutants`, `make ci` |
 | Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks, uniform sample | at least 90% | 63.9% of a sample of 8,192 of this version's 782,873 collapsed faults (95% interval 62.8% to 64.9%), `lvt_seq` 65.0%, `lvt_tree` 62.0%, missed | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"` |
@@ -103,11 +103,12 @@ against the reference model.
 | 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on the version before this one, missed. That path is cut in this version, which was not run | `make synth` |
 | 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 1.799 ns (bit recovery loop), met. The version before had -0.845 ns from `paddr_i[6]` into the bit recovery tables | `make synth-small` |
 | Layout of `lvt_stamp`, `lvt_front`, `lvt_regs` and `lvt_bist`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner). `lvt_bist` ran on the RTL before this version's comparator observation points | `make pnr`, `make pnr-report` |
-| Layout of `lvt_tree` and `lvt_seq`, small build | as above | not finished, second runs. Global routing ended with no overflow in both. After it the slow corner had 2.81 ns of setup slack in `lvt_tree` and -0.02 ns in `lvt_seq`, missed. Detailed routing had not converged when this table was written (see the implementation note) | `make pnr-tree`, `make pnr-seq` |
-| Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | `bitrec_spi`, `bitrec_i2c` and `dec_async` pass, least setup slack 2.087 ns (`dec_async`, slow corner). The other seven parts are not finished | `make pnr` |
+| Layout of `lvt_tree`, small build | as above | pass in its second run, 18,488 cells, 2.989 ns of setup slack at the slow corner | `make pnr-tree` |
+| Layout of `lvt_seq`, small build | as above | not finished in its second run. After global routing (no overflow) the slow corner had -0.02 ns of setup slack, missed, and detailed routing had not converged when this table was written | `make pnr-seq` |
+| Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | `bitrec_spi`, `bitrec_i2c`, `dec_async` and `dec_sync` pass, least setup slack 2.087 ns (`dec_async`, slow corner). The other six parts are not finished | `make pnr` |
 | Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes, two records checked, on an earlier version (before the rebuilt bit recovery) | `make gls` |
-| CI wall time, 8 jobs | half an hour | 3,458 s (15,278 s of CPU) from `.ci/run` on a clean clone at a load average of 9 to 27, missed | `make ci` |
-| CI wall time, 2 cores | within the 120-minute limit of `.ci/run` | not measured. A run pinned to 2 cores was stopped unfinished, and the CPU time of the 8-job run alone needs at least 7,640 s there | `make ci JOBS=2` |
+| CI wall time, 8 jobs | half an hour | 3,000 s (10,366 s of CPU) from `.ci/run` on a clean clone, with two layouts running beside it, missed | `make ci` |
+| CI wall time, 2 cores | well inside the 120-minute limit of `.ci/run` | not measured on this version. Its CPU alone needs 86 minutes on 2 free cores, plus the solver time of the random runs. A 2-core run of the version before, beside two layouts, was stopped after 94 minutes at about half its jobs | `make ci JOBS=2` |
 
 The implementation note gives the unit timing, the layout table and the
 netlist test. The test plan gives the coverage exclusions, the mutant
@@ -161,16 +162,16 @@ built yet, with its reason.
 - The self-test misses its 90% stuck-at target. About half of the
   comparators of a random period select a field that no generated lane
   carries, and the counters and timers have no control points inside them.
-- The layouts of `lvt_tree` and `lvt_seq` are not finished. Their second
-  runs got through global routing but had not converged in detailed routing
-  when this README was written.
+- The layout of `lvt_seq` is not finished. Its second run got through
+  global routing but had not converged in detailed routing when this README
+  was written.
 - The `lvt_seq` layout has -0.02 ns of setup slack at the slow corner after
   global routing, on the branch loop from `u_count.timer_passed_o` to
-  `trig_source_o[2]` (43 cells, 14 of them placement buffers). A sequencer
+  `trig_source_o[2]` (42 cells, 14 of them placement buffers). A sequencer
   layout with negative slack has to be fixed in the RTL, and that fix is not
   made yet.
 - The slot is laid out as ten parts, because bit recovery alone has 41,520
-  cells. Seven parts have not finished, the own logic of `lvt_bitrec` and
+  cells. Six parts have not finished, the own logic of `lvt_bitrec` and
   `lvt_slot` (825 cells) is not laid out, and the unregistered boundaries
   between the parts are timed only against the budgets of `syn/pnr.sdc`.
 - The `lvt_bist` layout predates this version's comparator observation
@@ -218,6 +219,8 @@ built yet, with its reason.
   stuff errors are compared with the generated stream only.
 - Pulse-width saturation at 2^32-1 is not exercised, because it needs a
   pulse of about four seconds of samples.
-- `make ci` misses its half-hour aim, and by the test plan's projection it
-  would pass the 120-minute limit of `.ci/run` on 2 cores. Coverage doubles
-  the CPU time of the top-level runs, which are 60% to 70% of the total.
+- `make ci` misses its half-hour aim (3,000 s with 8 jobs, beside two
+  layouts), and its 2-core time is not measured. Its 10,366 s of CPU would
+  take 86 minutes on 2 free cores before the solver time of the random runs,
+  which is not well inside the 120-minute limit of `.ci/run`. The
+  top-level runs and the mutant rows are most of it.
