@@ -45,13 +45,17 @@ module lvt_stamp
   assign word_ts_d = (tag_i.valid && !test_i) ? word_ts_q + TsW'(SPC) : word_ts_q;
 
   // ACCEPTANCE
+  // The word at the input still carries the old epoch in the clock of a
+  // commit or disarm, so the flush drops its re-arm together with its record.
   logic current;
+  logic flush;
   logic accept_trigger;
   logic accept_rearm;
 
   assign current        = tag_i.valid && tag_i.epoch == epoch_i && !test_i;
-  assign accept_trigger = trigger_i && current && !commit_i && !disarm_i;
-  assign accept_rearm   = rearm_i && current;
+  assign flush          = commit_i || disarm_i;
+  assign accept_trigger = trigger_i && current && !flush;
+  assign accept_rearm   = rearm_i && current && !flush;
 
   // RECORD
   record_t           record_d;
@@ -111,6 +115,7 @@ module lvt_stamp
   `LVT_ASSERT(a_trigger_pos_in_word, trigger_i |-> 32'(trig_pos_i) < SPC)
   `LVT_ASSERT(a_rearm_pos_in_word, rearm_i |-> 32'(rearm_pos_i) < SPC)
   `LVT_ASSERT(a_no_trigger_after_disarm, disarm_i |=> !trigger_o)
+  `LVT_ASSERT(a_no_rearm_after_flush, flush |=> $stable(rearm_ts_o) && $stable(rearm_valid_o))
   `LVT_ASSERT(a_record_holds, !trigger_o |-> record_o == $past(record_o))
   `LVT_ASSERT(a_single_with_trigger, single_trigger_o |-> trigger_o)
   `LVT_ASSERT(a_test_word_quiet, test_i |=> !trigger_o && $stable(trig_count_o) && $stable

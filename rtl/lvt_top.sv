@@ -385,9 +385,9 @@ module lvt_top
   );
 
   // TIMESTAMP AND RECORD
-  // The session's own commit comes a clock after the START write, so a record
-  // accepted in the START clock is dropped here, as the session drops every word
-  // in flight.
+  // The session's own commit comes a clock after the START write, so the record
+  // and re-arm at the stamp input in the START clock are dropped here, as the
+  // session drops every word in flight.
   logic stamp_commit;
 
   assign stamp_commit = commit || bist_start;

@@ -32,6 +32,7 @@ module lvt_stamp_props
   // REFERENCE
   // Sample time is counted here from the tags, apart from the unit's own counter.
   logic              current;
+  logic              flush;
   logic              accept;
   logic              accept_rearm;
   logic    [TsW-1:0] words_q;
@@ -46,10 +47,19 @@ module lvt_stamp_props
   logic              expect_last_valid_q;
   logic              started_q;
 
+  // Flush and re-arm history, one clock back
+  logic              flush_q;
+  logic              paired_q;  // a trigger and a re-arm of one word
+  logic    [TsW-1:0] last_rearm_ts_q;
+  logic              last_rearm_valid_q;
+  logic              rearm_held;
+
   assign current = tag_i.valid && (tag_i.epoch == epoch_i) && !test_i;
-  assign accept = trigger_i && current && !commit_i && !disarm_i;
-  assign accept_rearm = rearm_i && current;
+  assign flush = commit_i || disarm_i;
+  assign accept = trigger_i && current && !flush;
+  assign accept_rearm = rearm_i && current && !flush;
   assign word_ts = words_q * TsW'(SPC);
+  assign rearm_held = rearm_ts_o == last_rearm_ts_q && rearm_valid_o == last_rearm_valid_q;
 
   always_comb begin
     expect_d.timestamp = word_ts + TsW'(trig_pos_i);
@@ -69,8 +79,16 @@ module lvt_stamp_props
       expect_rearm_valid_q <= 1'b0;
       expect_last_valid_q <= 1'b0;
       started_q <= 1'b0;
+      flush_q <= 1'b0;
+      paired_q <= 1'b0;
+      last_rearm_ts_q <= '0;
+      last_rearm_valid_q <= 1'b0;
     end else begin
       started_q <= 1'b1;
+      flush_q <= flush;
+      paired_q <= trigger_i && rearm_i;
+      last_rearm_ts_q <= rearm_ts_o;
+      last_rearm_valid_q <= rearm_valid_o;
       if (tag_i.valid && !test_i) words_q <= words_q + TsW'(1);
       expect_trigger_q <= accept;
       expect_single_q  <= accept && single_shot_i;
@@ -100,6 +118,8 @@ module lvt_stamp_props
       assert (rearm_valid_o == expect_rearm_valid_q);
       assert (rearm_ts_o == expect_rearm_ts_q);
     end
+    if (started_q && flush_q) assert (rearm_held);
+    if (started_q && paired_q) assert (trigger_o || rearm_held);
   end
 `else
   // SIMULATION
@@ -133,6 +153,15 @@ module lvt_stamp_props
       word_ts + TsW'(rearm_pos_i)
   ))
   else $error("%m: re-arm timestamp differs");
+
+  p_rearm_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |=> rearm_held)
+  else $error("%m: re-arm taken in the clock of a commit or disarm");
+
+  p_rearm_with_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trigger_i && rearm_i |=> trigger_o || rearm_held)
+  else $error("%m: re-arm taken from a word whose record was dropped");
 `endif
 
 endmodule

@@ -1,4 +1,5 @@
-# lvt_stamp: one record per accepted trigger, one clock later, with the timestamp counted from the tags.
+# lvt_stamp: one record per accepted trigger, one clock later, with the timestamp counted from the tags,
+# and a re-arm dropped by every flush that drops the record of its word.
 # Small build's SPC. No configuration to cut. Results sit on valid words at positions inside
 # the word, as the sequencer drives them.
 [tasks]
