@@ -49,18 +49,6 @@ module lvt_top
       .rst_no(rst_n)
   );
 
-  logic sample_ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      sample_ready_q <= 1'b0;
-    end else begin
-      sample_ready_q <= 1'b1;
-    end
-  end
-
-  assign sample_ready_o = sample_ready_q;
-
   // CONFIGURATION AND CONTROL
   logic         [  NUM_CHANNELS-1:0][       GlitchW-1:0] glitch_cfg;
   qual_cfg_t    [ NumQualifiers-1:0]                     qual_cfg;
@@ -171,6 +159,25 @@ module lvt_top
       .disarm_o        (disarm),
       .irq_o           (irq_o)
   );
+
+  // SAMPLE PORT READY
+  // Ready is registered from the next value of bist_busy, so it is low in
+  // exactly the clocks in which the front drops port words. These run from the
+  // clock after an accepted START through the clock of bist_done.
+  logic session_next;
+  logic sample_ready_q;
+
+  assign session_next = bist_start || (bist_busy && !bist_done);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_ready_q <= 1'b0;
+    end else begin
+      sample_ready_q <= !session_next;
+    end
+  end
+
+  assign sample_ready_o = sample_ready_q;
 
   // FRONT END
   word_tag_t                                            line_tag;
@@ -484,9 +491,11 @@ module lvt_top
   );
 
   // ASSERTIONS
-  `LVT_ASSERT_CLK(a_ready_stays, clk_i, rst_n, sample_ready_o |=> sample_ready_o)
+  `LVT_ASSERT_CLK(a_ready_outside_session, clk_i, rst_n,
+                  sample_ready_o == (pready_o && !bist_busy))
+  `LVT_ASSERT_CLK(a_ready_low_after_start, clk_i, rst_n, bist_start |=> !sample_ready_o)
+  `LVT_ASSERT_CLK(a_ready_after_session, clk_i, rst_n, bist_done |=> sample_ready_o)
   `LVT_ASSERT_CLK(a_trigger_quiet_after_disarm, clk_i, rst_n, disarm |=> !trigger_o)
-  `LVT_ASSERT_CLK(a_pready_with_sample_ready, clk_i, rst_n, pready_o == sample_ready_o)
 
   // Slots run in lockstep, so only slot 0 passes its tag on.
   for (genvar s = 1; s < NUM_SLOTS; s++) begin : g_tag_check

@@ -25,7 +25,7 @@ module lvt_top_props
   logic                      latency_ok;
   logic                      word_ok;
 
-  assign accepted = sample_valid_i && sample_ready_o && !test_busy_i;
+  assign accepted = sample_valid_i && sample_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -47,6 +47,10 @@ module lvt_top_props
   p_record_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trigger_o |-> latency_ok)
   else $error("%m: record not 11 clocks after the word following its deciding word");
+
+  p_ready_low_in_session :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_busy_i |-> !sample_ready_o)
+  else $error("%m: sample_ready_o high while a self-test session owns the sample input");
 
   p_record_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trigger_o |-> word_ok)
