@@ -57,7 +57,8 @@ Port                   Dir    Width                             Description
 =====================  =====  ================================  ==========================================
 
 ``record_o`` holds ``{timestamp[47:0], state[2:0], source[2:0], field[5:0]}``
-(``timestamp`` in the upper bits). It holds its value between triggers.
+(``timestamp`` in the upper bits). It is 0 after reset and holds its value
+between triggers.
 
 Reset
 -----
@@ -69,11 +70,13 @@ DISARMED. While the internal reset is asserted ``pready_o``,
 ``sample_ready_o``, ``trigger_o`` and ``irq_o`` are low.
 
 ``sample_ready_o`` is a registered output that rises in the first clock after
-the internal reset ends. A word is accepted when ``sample_valid_i`` and
-``sample_ready_o`` are both high in the same clock. Words offered while
-``sample_ready_o`` is low are ignored and do not count as samples. Sample 0 is
-sample 0 of the first accepted word. The first APB access in the cycle after
-``pready_o`` rises completes normally.
+the internal reset ends. It is low during a self-test session, from the clock
+after the ``BIST_CTRL.START`` write until the session ends (see Self-test), and
+high again after it, while ``pready_o`` stays high. A word is accepted when
+``sample_valid_i`` and ``sample_ready_o`` are both high in the same clock.
+Words offered while ``sample_ready_o`` is low are ignored and do not count as
+samples. Sample 0 is sample 0 of the first accepted word. The first APB access
+in the cycle after ``pready_o`` rises completes normally.
 
 Sample time
 -----------
@@ -148,10 +151,11 @@ Bit recovery
 
 Each slot turns its lines into bit decisions and line markers. A decision has a
 value and the position of its deciding sample. A slot makes at most
-``DECISION_LANES`` decisions and 2 markers per word. Two decisions are never
-closer than 6 samples (the decision floor). When a rule below would place a
-decision closer, asynchronous modes move it to the sixth sample after the
-previous decision, and synchronous modes drop it and report a bit-rate error.
+``DECISION_LANES`` decisions and 2 markers per word. Two decisions in words of
+the current epoch are never closer than 6 samples (the decision floor). When a
+rule below would place a decision closer, asynchronous modes move it to the
+sixth sample after the previous decision, and synchronous modes drop it and
+report a bit-rate error.
 A false start (below) is not a decision. It takes no decision lane and does
 not count for the floor, and the floor history is cleared when a slot
 restarts. Where markers and decisions share a sample, markers come first.
@@ -213,7 +217,7 @@ LIN
 
   Bitrec also measures every low period of the data line. When the line rises
   at sample ``r`` after a low period that began with a falling edge at ``f``,
-  and ``r - f >= ceil(13 x T)``, a break-end marker (``MARK_BREAK_END``) is
+  and ``r - f >= ceil(11 x T)``, a break-end marker (``MARK_BREAK_END``) is
   placed at ``r``. Only falling edges from the first sample of the restart
   word on count. Decisions during a break follow the UART rules unchanged: a
   start bit, data bits of 0, a low stop bit, then hunting once the line has
@@ -252,6 +256,7 @@ Synchronous modes (SPI, I2C)
     active at ``c`` gives a decision at ``c`` with the data level at ``c``. An
     active edge at a release sample is not taken.
   - A dropped decision (floor) gives a bit-rate error marker at its sample.
+    At one sample a CS marker comes before a bit-rate error marker.
   - I2C. START is SDA falling while SCL is high, STOP is SDA rising while SCL
     is high, and a START while a transfer is open is a repeated START. A
     transfer is open from a START to the next STOP, and a slot restart closes
@@ -290,10 +295,11 @@ Field           Meaning
 ``pos``         position of the deciding sample
 ==============  ================================================================
 
-A marker (``lvt_pkg::fe_marker_t``) holds ``frame_start``, ``abort``, an event
-id in ``field`` (or ``FIELD_NONE``) and ``pos``. A frame start and an abort both
-end any field instance in progress. An error or an event id on a marker or a
-lane is a one-bit field instance of value 1 with occurrence 0.
+A marker (``lvt_pkg::fe_marker_t``) holds ``valid``, ``frame_start``,
+``abort``, an event id in ``field`` (or ``FIELD_NONE``) and ``pos``. A frame
+start and an abort both end any field instance in progress. An error or an
+event id on a marker or a lane is a one-bit field instance of value 1 with
+occurrence 0.
 
 UART fields
   - Frame start marker at the start bit.
@@ -311,7 +317,8 @@ SPI fields
   - CS release with a partial word gives an abort marker with ``SPI_CS_ABORT``.
     CS release at a word boundary gives no marker.
   - A bit-rate error gives an abort marker with ``BITRATE_ERR``. The decoder
-    then ignores decisions until the next CS assert.
+    then ignores decisions until the next CS assert, and a CS release before
+    it gives no marker.
   - Decisions and bit-rate errors before the first CS assert after a resync
     are ignored.
 
@@ -322,7 +329,9 @@ I2C fields
 
   - START gives a frame start marker with ``I2C_START``. A START while a
     transfer is open gives a frame start marker with ``I2C_RESTART``. Both
-    restart the byte, acknowledge and data counts.
+    restart the byte, acknowledge and data counts. The choice follows the
+    decoder's own transfer state, which a marker dropped by the limit of 2
+    markers per word does not change.
   - STOP gives a marker with ``I2C_STOP``. It is also an abort when an
     ``I2C_ADDR`` or ``I2C_DATA`` instance has started and not ended. A 10-bit
     address ends at A0, or at an ``I2C_RW`` bit of 1.
@@ -398,7 +407,7 @@ CAN fields
     bit and has no ``last`` lane. Comparators read it by format (see
     Comparators).
   - The bit after the base identifier is RTR in a standard frame and SRR in an
-    extended one, which is known only at IDE. It is reported one bit late:
+    extended one, which is known only at IDE. It is reported late:
     ``CAN_RTR`` on the lane of r0 (standard) and ``CAN_SRR`` on the lane of r1
     (extended), each with the value of that bit. ``CAN_IDE`` is reported on its
     own lane. In an extended frame ``CAN_RTR`` is on its own lane after the
@@ -416,11 +425,11 @@ CAN fields
   - ``CAN_ACK`` is the ACK slot bit (0 when acknowledged). A recessive ACK slot
     gives ``CAN_ACK_ERR`` on its lane, and the frame ends without an abort
     marker.
-  - ``CAN_EOF`` has 7 bits of value 1. A dominant decision in its first six
-    bits gives ``CAN_FORM_ERR`` on its lane and an abort marker instead of a
-    field bit, and the frame ends. A dominant seventh bit is an overload
-    condition, not an error, and is reported as the field bit. The frame has
-    then ended without error.
+  - ``CAN_EOF`` has 7 bits of value 1, most significant first. A dominant
+    decision in its first six bits gives ``CAN_FORM_ERR`` on its lane and an
+    abort marker instead of a field bit, and the frame ends. A dominant
+    seventh bit is an overload condition, not an error, and is reported as the
+    field bit. The frame has then ended without error.
 
   CAN follows frames at up to 3% rate mismatch, back to back with each start
   of frame in the third intermission bit, when the slot's sample point and
@@ -517,7 +526,8 @@ Setup/hold
   and ETP is the sample before the first change after ``c``. A setup violation
   (``c - LTP < SETUP``) is reported at ``c``. A hold violation
   (``ETP - c < HOLD``) is reported at the data change that breaks it. Changes
-  more than 255 samples away never violate.
+  more than 255 samples away never violate. Changes and clock edges before
+  the first word of the current epoch are not seen.
 
 Pulse width
   The width of a high (or low) pulse on one channel is the trailing edge
@@ -596,8 +606,9 @@ Trigger and holdoff
     ``c`` at samples after ``p`` are counted. When the ``N``-th is at ``q``,
     state 0 is active from ``max(q + 1, p + SPC)``. The event at ``q`` itself
     cannot trigger.
-  - The sample at which state 0 becomes active is the re-arm sample. With time
-    holdoff, an event at the re-arm sample is judged in state 0 and can trigger.
+  - The sample at which state 0 becomes active at the end of holdoff is the
+    re-arm sample. With time holdoff, an event at the re-arm sample is judged
+    in state 0 and can trigger.
 
 Steps per word
   A re-arm counts as a taken branch of the word holding its re-arm sample. When
@@ -629,7 +640,8 @@ comparators through three states.
 ======  ====  ==================================================================
 State   Code  Slot during the word
 ======  ====  ==================================================================
-IDLE    0     flops held by their enables, no decisions, lanes or events
+IDLE    0     flops held by their enables, comparator levels clear, no
+              decisions, lanes or events
 RESYNC  1     word decoded from the restart state: bit recovery hunting, decoder
               and field state cleared, comparator instances dropped and levels
               cleared, so nothing from before the commit reaches the tree
@@ -645,10 +657,9 @@ committed configuration. DISARM sends nothing, and ARM together with DISARM
 commits nothing. The controllers follow these rules:
 
 - After a commit, a controller waits for the first accepted word of the new
-  epoch on the bitrec input. An active slot is in RESYNC for exactly that word
+  epoch on the bitrec input. Every slot restarts at that word, whether or not
+  its configuration changed. An active slot is in RESYNC for exactly that word
   and in RUN from the next word on. An inactive slot enters IDLE at that word.
-- Every commit restarts every active slot, whether or not its configuration
-  changed.
 - Until that word arrives, the slot keeps its previous state. The words in
   between belong to the old epoch, and the sequencer drops them.
 - A slot leaves IDLE only through the RESYNC word of a commit.
@@ -667,9 +678,10 @@ Signal                 Cycle  Meaning
 ``slot_enable_o[s]``   4      slot ``s`` is not IDLE for that word
 ``slot_restart_o[s]``  4      slot ``s`` is in RESYNC for that word, one clock
                               per commit
-``slot_run_o[s]``      11     slot ``s`` was in RUN for the word whose result
-                              ``lvt_seq`` drives, which is the word on the bitrec
-                              input 7 clocks earlier
+``slot_run_o[s]``      11     slot ``s`` was in RUN for the last valid word
+                              whose result ``lvt_seq`` holds, so it changes only
+                              when the result of a valid word is loaded (that
+                              word was on the bitrec input 7 clocks earlier)
 =====================  =====  ===================================================
 
 ``slot_enable_o`` and ``slot_restart_o`` are combinational from
@@ -701,8 +713,8 @@ Commit, arm and flush
   restart (hunting, no frame open, levels clear) at that word.
 - ``CTRL.DISARM`` written in clock ``w``: no ``trigger_o`` is driven in any clock
   after ``w``.
-- A trigger record due in the clock after an ARM write completes is dropped
-  (the flush wins).
+- A trigger record or re-arm due in the clock after a successful ARM, a
+  DISARM or an accepted ``BIST_CTRL.START`` write is dropped.
 - ARM and DISARM in one write act as DISARM alone.
 - The APB port completes one transfer at a time, so a shadow write and a commit
   never meet. A shadow write after the ARM write only takes effect at the next
@@ -741,7 +753,7 @@ APB
 - Writes to read-only registers are ignored without error. Reserved bits read
   0 and ignore writes.
 - ``pstrb_i`` selects the written bytes of every writable register (RW, SH,
-  W1C). ``CTRL`` acts only when ``pstrb_i[0]`` is set.
+  W1C). ``CTRL`` and ``BIST_CTRL`` act only when ``pstrb_i[0]`` is set.
 - When hardware sets a W1C bit in the clock in which software clears it, the
   bit stays set.
 - ``prdata_o`` is 0 except in the access phase of a read, and ``pslverr_o`` is
@@ -770,7 +782,7 @@ Offset   Name            Access  Fields
 0x01C    ERROR_ADDR      RO      [11:0] lowest failing address of the last refused commit
 0x020    IRQ_STATUS      W1C     [0] SINGLE_TRIGGER, [1] SELF_TEST, [2] COMMIT_REFUSED
 0x024    IRQ_ENABLE      RW      same bits as IRQ_STATUS
-0x028    TRIG_COUNT      RO      triggers since reset, wrapping
+0x028    TRIG_COUNT      RO      ``trigger_o`` pulses since reset, wrapping
 0x030    LAST_TS_LO      RO      timestamp [31:0] of the last trigger (read takes a snapshot)
 0x034    LAST_TS_HI      RO      [15:0] timestamp [47:32] from the snapshot
 0x038    LAST_INFO       RO      from the snapshot: [2:0] state, [6:4] source, [13:8] field, [31] valid
@@ -790,20 +802,22 @@ record into a holding register, from which ``LAST_TS_HI`` and ``LAST_INFO`` are
 read. ``REARM_TS_LO`` does the same for ``REARM_TS_HI``. The holding registers
 are 0 until the first snapshot. ``STATUS`` and the live words follow the
 sequencer output stage, so they lag the sample port by the pipeline. A
-``STATUS`` read in clock ``r`` returns the arm state and sequencer state after
-the last word ``W`` whose sequencer result is held in clock ``r``, which is
-from clock ``u + 10`` on, where ``u`` is the clock in which the word after
-``W`` is accepted. The live words of a record or a re-arm of word ``W``
-change one clock later, from clock ``u + 11``, which is the clock in which a
-record leaves on ``record_o``, so software never reads a record before the
-trigger output shows it. A successful commit or a DISARM written in clock
-``w`` shows in ``STATUS`` from clock ``w + 1``.
+``STATUS`` read in clock ``r`` returns the arm state, the sequencer state and
+the RUN bits (``slot_run_o``, see Slot controllers) after the last word ``W``
+whose sequencer result is held in clock ``r``, which is from clock ``u + 10``
+on, where ``u`` is the clock in which the word after ``W`` is accepted. The
+live words of a record or a re-arm of word ``W`` change one clock later, from
+clock ``u + 11``, which is the clock in which a record leaves on ``record_o``,
+so software never reads a record before the trigger output shows it.
+``TRIG_COUNT`` changes with the live words of a record. A record or re-arm
+that a flush drops changes neither ``TRIG_COUNT``, ``LAST_*``, ``REARM_*`` nor
+``IRQ_STATUS.SINGLE_TRIGGER``. A successful commit or a DISARM written in clock
+``w`` shows in the arm state and sequencer state of ``STATUS`` from clock
+``w + 1``.
 ``irq_o`` is ``IRQ_STATUS & IRQ_ENABLE`` reduced by OR, registered.
-``IRQ_STATUS.SINGLE_TRIGGER`` is set by a trigger in single-shot mode.
-
-The ``RUN`` bits come from the slot controllers (``slot_run_o``, see Slot
-controllers) and follow the sequencer output stage like the rest of
-``STATUS``.
+``IRQ_STATUS.SINGLE_TRIGGER`` is set by a trigger in single-shot mode and reads
+1 from clock ``u + 12`` for a trigger in word ``W``. ``ERROR.OVERRUN`` reads 1
+from clock ``u + 11`` when ``W`` is the word that overran.
 
 Bits that belong to a slot or channel that the build does not have are
 reserved. This covers ``STATUS.RUN``, ``QUAL_MASK``, the slot mask of
@@ -938,11 +952,12 @@ Start and end
   - From clock ``w + 1`` until the session ends, ``sample_i`` and
     ``sample_valid_i`` are ignored and the self-test controller makes its own
     words. It makes one valid word per clock, except in the gaps that the
-    TREE session puts between its configurations. No word is ever accepted
-    from the sample port in that time.
+    TREE session puts between its configurations. ``sample_ready_o`` is low
+    in that time, so no word is accepted from the sample port.
   - ``trigger_o`` and ``irq_o`` stay low, and ``record_o`` keeps its value.
     Words of a session advance neither the timestamp nor ``TRIG_COUNT``, and
-    they change neither ``LAST_*``, ``REARM_*`` nor ``ERROR``.
+    they change neither ``LAST_*``, ``REARM_*`` nor ``ERROR``. The arm state
+    and sequencer state in ``STATUS`` are undefined while a session runs.
   - A ``CTRL`` write with ARM or DISARM set answers ``pslverr_o`` and changes
     nothing (``ERROR`` and ``IRQ_STATUS`` included). Shadow registers and the
     ``BIST_CFG``, ``BIST_LEN`` and ``BIST_SEED`` registers can be written,
@@ -990,8 +1005,9 @@ Line generator (SLOT session)
 Field generator (TREE session)
   In a TREE session the field-event register of each slot loads, for every
   valid word, a word from its field generator in place of the decoders. The
-  generator keeps one open instance (field, occurrence, width, bit order and
-  next weight). With ``L = DECISION_LANES``, ``S = floor(SPC / L)`` (5 in the
+  generator keeps one open instance (field, occurrence, width, bit order,
+  next weight and, when it was opened with a reference, the reference
+  value). With ``L = DECISION_LANES``, ``S = floor(SPC / L)`` (5 in the
   large build, 4 in the small one) and ``R`` from the slot's field generator:
 
   ===========  ================================================================
@@ -1194,12 +1210,16 @@ Compressors
 
   - Field-event MISR (SLOT session), one per slot. ``V`` is the word that the
     decoders deliver to the register, as ``{marker[1], marker[0], lane[L-1],
-    ..., lane[0]}`` with each element packed as its ``lvt_pkg`` type, after
-    clearing the parts that it does not carry: a lane without ``valid`` has
-    every field bit cleared (``field`` to ``msb_first``), a lane without
-    ``err_valid`` has ``err_field`` cleared, a lane with neither has ``pos``
-    cleared, and an absent marker is all 0. ``W`` is ``36 * L + 26``, 134 in
-    the large build and 98 in the small one.
+    ..., lane[0]}``. Each lane is packed from its most significant bit as
+    ``valid``, ``field`` (6 bits), ``occurrence`` (4), ``value``, ``weight``
+    (5), ``width_m1`` (5), ``first``, ``last``, ``msb_first``, ``err_valid``,
+    ``err_field`` (6) and ``pos`` (4), 36 bits. Each marker is packed as
+    ``valid``, ``frame_start``, ``abort``, ``field`` (6) and ``pos`` (4), 13
+    bits. The parts that an element does not carry are cleared first: a lane
+    without ``valid`` has every field bit cleared (``field`` to
+    ``msb_first``), a lane without ``err_valid`` has ``err_field`` cleared, a
+    lane with neither has ``pos`` cleared, and an absent marker is all 0.
+    ``W`` is ``36 * L + 26``, 134 in the large build and 98 in the small one.
   - Record MISR (TREE session). ``W`` is 96 and ``V`` holds, for each valid
     word of the current period, the sequencer result and folds of the
     comparator and condition outputs. Bits not listed are 0.
@@ -1332,10 +1352,10 @@ Observation points (TREE session)
 
     - ``MISMATCH`` and the orders describe the value bits of the selected
       instance. At a selected lane with ``first``, ``MISMATCH`` becomes 1
-      when ``A & B`` has a bit at or above the lane's width and 0 otherwise,
-      and for an MSB
-      first field ``ORD_LOW`` becomes LT when ``A`` has a bit at or above
-      the width (``ORD_HIGH`` likewise with ``B``), else both become EQ.
+      when ``A & B`` has a bit at or above the lane's width and 0 otherwise.
+      For an MSB first field ``ORD_LOW`` becomes LT when ``A`` has a bit at
+      or above the width and EQ otherwise (``ORD_HIGH`` likewise with
+      ``B``). In an LSB first field both become EQ.
       Then, at every selected lane (the first included, decided or not),
       ``MISMATCH`` becomes 1 when the bit differs from ``A[w]`` and ``B[w]``
       is 1. For ``ORD_LOW``, when the bit differs from ``A[w]``, it becomes
@@ -1346,7 +1366,8 @@ Observation points (TREE session)
     - ``LIVE`` is 1 when a selected instance has started (its ``first``
       lane) and has not been decided, or ended by a frame start or abort
       marker of its slot, by a marker that the comparator selects or by an
-      error lane that it selects.
+      error lane that it selects. Such a marker or error ends the instance
+      and changes neither ``DECIDED`` nor ``RESULT``.
     - ``DECIDED`` is 1 when the latest selected instance has reached its
       deciding bit while ``LIVE``. It clears at the next selected ``first``
       lane, before that lane's own decision.
@@ -1376,9 +1397,10 @@ Signatures
 
 The per-slot controllers put every slot of the build in the TEST state (code
 3) for the whole session: the slot is enabled for every word and restarts at
-the first word of the session and of every period. ``STATUS.RUN`` reads 0
-during a session. The first word after a session can only come from the
-sample port, and every slot stays IDLE until the next commit.
+the first word of the session and, in a TREE session, of every period.
+``STATUS.RUN`` reads 0 during a session. The first word after a session can
+only come from the sample port, and every slot stays IDLE until the next
+commit.
 
 Limits
 ------
@@ -1472,8 +1494,9 @@ test configuration        bist, top       comparators, conditions, branches, cou
   the ARM or DISARM write completes. The active configuration and ``epoch_o``
   change at the end of that clock.
 - ``lvt_seq`` and ``lvt_stamp`` drop a word whose tag epoch differs from
-  ``epoch_i``. ``lvt_stamp`` also drops the record loaded in a clock with
-  ``commit_i`` or ``disarm_i``.
+  ``epoch_i``. ``lvt_stamp`` also drops the record and the re-arm loaded in a
+  clock with ``commit_i`` or ``disarm_i``, and its ``commit_i`` is also high
+  in the clock of an accepted ``BIST_CTRL.START`` write.
 - The timestamp of a word is counted in ``lvt_stamp`` from the valid tags at its
   input, which see every accepted word exactly once and in order.
 - ``decision_o`` and ``lane_o`` are in position order from lane 0, unused lanes
