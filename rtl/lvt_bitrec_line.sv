@@ -56,7 +56,7 @@ module lvt_bitrec_line
   endfunction
 
   // THRESHOLDS
-  // Whole samples, rounded up: 13 T for a break and F x T for the idle wait.
+  // Whole samples, rounded up: 11 T for a break and F x T for the idle wait.
   // Both follow the active configuration only. The counts below run up and
   // meet the thresholds where they are used, because the thresholds settle
   // two clocks after a commit, before a count can reach them.
@@ -64,7 +64,7 @@ module lvt_bitrec_line
   count_t break_need_q, idle_need_q;
 
   always_comb begin
-    break_fixed = ((PeriodW + 4)'(period_i) << 3) + ((PeriodW + 4)'(period_i) << 2)
+    break_fixed = ((PeriodW + 4)'(period_i) << 3) + ((PeriodW + 4)'(period_i) << 1)
         + (PeriodW + 4)'(period_i);
     idle_fixed = '0;
     for (int bit_index = 0; bit_index < 4; bit_index++)

@@ -122,7 +122,7 @@ package bitrec_tb_pkg;
     endfunction
 
     function longint break_samples();
-      return (13 * period_fixed() + 255) >>> 8;
+      return (11 * period_fixed() + 255) >>> 8;
     endfunction
 
     function slot_cfg_t packed_cfg();
@@ -372,10 +372,10 @@ package bitrec_tb_pkg;
         low_from  = n;
       end else if (changed && low_valid) begin
         low_valid = 1'b0;
-        if ((n - low_from) * 256 >= 13 * cfg.period_fixed()) begin
+        if ((n - low_from) * 256 >= 11 * cfg.period_fixed()) begin
           if (cfg.proto == PROTO_LIN) markers.push_back('{sample: n, kind: MARK_BREAK_END});
           break_marks++;
-        end else if ((n - low_from) * 256 >= 12 * cfg.period_fixed()) begin
+        end else if ((n - low_from) * 256 >= 10 * cfg.period_fixed()) begin
           break_misses++;
         end
       end

@@ -64,7 +64,7 @@ module tb_bitrec;
     bit restart_pending;  // the next accepted word of an active slot restarts it
     int bubble_permille;
     int unsigned errors, words_checked, full_words, marker_overflows, decisions_checked;
-    int unsigned markers_checked;
+    int unsigned markers_checked, break_markers;
     string test_name;
     ref_decision_t seen[$];  // every decision of the reference, for directed checks
     bit long_run;  // +long runs the full lengths
@@ -80,6 +80,8 @@ module tb_bitrec;
         report_error($sformatf("tag %p, expected %p", tag_out, expected.tag));
         return;
       end
+      for (int index = 0; index < NumMarkers; index++)
+      if (marker[index].valid && marker[index].kind == MARK_BREAK_END) break_markers++;
       words_checked++;
       lanes_expected = expected.decisions.size();
       if (lanes_expected > int'(DECISION_LANES))
@@ -718,7 +720,7 @@ module tb_bitrec;
       run_until(longint'(start) + 2 * longint'(bit_time) + 4 * SPC);
     endtask
 
-    // Breaks of exactly 13 T and one sample less, then frames at 3% mismatch
+    // Breaks of exactly ceil(11 T) and one sample less, then frames at 3% mismatch
     task test_lin(int rounds);
       for (int round = 0; round < rounds; round++) begin
         longint period = round < 2 ? longint'($urandom_range(
@@ -738,6 +740,27 @@ module tb_bitrec;
         lin_frame(next.break_samples() + longint'($urandom_range(0, 40)), bit_time * 1.03);
         lin_frame(next.break_samples() + longint'($urandom_range(0, 40)), bit_time * 0.97);
       end
+    endtask
+
+    // Breaks of 13 bus bits from a bus 1%, 2% and 3% faster than a slot of
+    // T = 16, three frames each. Every break must end in a marker.
+    task test_lin_fast();
+      bitrec_config next = fixed_async(PROTO_LIN, 16 * 256, 8 * 256, 2);
+      real bit_times[3] = '{15.84, 15.68, 15.52};
+      int unsigned breaks_before;
+      park_lines(next);
+      apply_config(next, 0);
+      bubble_permille = 0;
+      generator.glitch_permille = 0;
+      generator.jitter = 0.0;
+      breaks_before = break_markers;
+      foreach (bit_times[rate]) begin
+        repeat (3) lin_frame(longint'($floor(13.0 * bit_times[rate])), bit_times[rate]);
+      end
+      drain();
+      if (break_markers - breaks_before != 9)
+        report_error($sformatf("%0d break markers for 9 breaks of 13 bus bits",
+                               break_markers - breaks_before));
     endtask
 
     // A restart in mid-frame, frames without the idle gap, then after it
@@ -808,6 +831,7 @@ module tb_bitrec;
         "can_error": test_can_error();
         "can_boundary": test_can_boundary();
         "lin": test_lin(long_run ? 24 : 8);
+        "lin_fast": test_lin_fast();
         "uart_restart": test_uart_restart(long_run ? 20 : 6);
         "uart_glitch": test_uart_glitch();
         default: $fatal(1, "unknown test %s", test_name);
@@ -827,15 +851,16 @@ module tb_bitrec;
         "can_error": coverage_ok = model.can_rehard > 0;
         "can_boundary": coverage_ok = model.boundary_resyncs > 0 && full_words > 0;
         "lin": coverage_ok = model.break_marks > 0 && model.break_misses > 0 && markers_checked > 0;
+        "lin_fast": coverage_ok = model.break_marks >= 9 && markers_checked > 0;
         "uart_restart": coverage_ok = model.idle_blocked > 0 && decisions_checked > 0;
         "uart_glitch": coverage_ok = model.false_starts > 0 && full_words > 0;
         default: coverage_ok = decisions_checked > 0;
       endcase
 
       $display(
-          "%s seed %0d: words %0d, decisions %0d, markers %0d, full words %0d, marker overflow %0d",
+          "%s seed %0d: words %0d, decisions %0d, markers %0d, full words %0d, marker overflow %0d, break markers %0d",
           test_name, seed, words_checked, decisions_checked, markers_checked, full_words,
-          marker_overflows);
+          marker_overflows, break_markers);
       $display(
           "  model: hard sync %0d, resync %0d, clamp late %0d, clamp early %0d, floor %0d, false start %0d, break %0d, rate err %0d, cs %0d/%0d",
           model.hard_syncs, model.resync_inside, model.clamp_late, model.clamp_early,
