@@ -24,6 +24,8 @@ module lvt_bitrec_nco
     output decision_t     [DECISION_LANES-1:0] decision_o
 );
 
+  // A select of a bpos_t value is widened by concatenation, never by a cast or
+  // an assignment, because the read_slang front end sign-extends such a select.
   localparam int unsigned PosBits = $clog2(SPC);
   localparam bpos_t Word = bpos_t'(SPC);
   localparam bpos_t View = bpos_t'(2 * SPC);
@@ -382,7 +384,7 @@ module lvt_bitrec_nco
           decision[step].valid = 1'b1;
           decision[step].value = value;
           decision[step].sof = mark;
-          decision[step].pos = PosW'(next_last[PosBits-1:0]);
+          decision[step].pos = {{(PosW - PosBits) {1'b0}}, next_last[PosBits-1:0]};
           last = next_last;
           last_hot = next_hot;
           point = next_point;
@@ -409,8 +411,8 @@ module lvt_bitrec_nco
     last_d = Old;
     point_d = point - Word;
     // A carried decision lies in this word and a carried binary pending one in
-    // the next, so moving them by a word only sets the upper bits.
-    pending_d = bpos_t'(pending[PosBits-1:0]);
+    // the next, so moving them by a word only clears the upper bits.
+    pending_d = {{(BposW - PosBits) {1'b0}}, pending[PosBits-1:0]};
     resume_d = (resume < Old + Word) ? Old : resume - Word;
     unique case (kind)
       MODE_SEARCH: begin
