@@ -29,7 +29,8 @@ module lvt_bitrec
   // MODES
   // The mode decode is registered to keep cfg_i out of the bit-timing loop.
   // The configuration only changes at a commit, and the first word of the new
-  // epoch reaches this unit clocks later, so no word sees the old decode.
+  // epoch reaches this unit clocks later, so no word of that epoch sees the
+  // old decode.
   logic async_mode_q, uart_mode_q, lin_mode_q, can_mode_q, spi_mode_q, i2c_mode_q;
   logic [3:0] frame_bits_q;
 
@@ -286,12 +287,18 @@ module lvt_bitrec
   end
 
   // ASSERTIONS
-  // The spacing check counts samples since the last decision across words and
-  // starts afresh at a restart, because a restart also clears the floor.
+  // The spacing check counts samples since the last decision across the words
+  // of the current epoch and starts afresh at the restart word, because a
+  // restart also clears the floor. Words from a change of the configuration up
+  // to the restart word belong to the old epoch but are decoded in the new
+  // mode from stale state, so the check skips them. The sequencer drops them,
+  // and the count they leave is discarded at the restart word.
+  slot_cfg_t cfg_last_q;
   logic [7:0] since_last_q, since_last_d, since_base;
-  logic restart_out_q;
+  logic restart_out_q, old_epoch_q, old_epoch;
 
   always_comb begin
+    old_epoch    = (cfg_i != cfg_last_q) || (old_epoch_q && !restart_out_q);
     since_base   = restart_out_q ? 8'hff : since_last_q;
     since_last_d = since_base;
     if (tag_o.valid) begin
@@ -304,11 +311,15 @@ module lvt_bitrec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      cfg_last_q    <= '0;
       since_last_q  <= 8'hff;
       restart_out_q <= 1'b0;
+      old_epoch_q   <= 1'b0;
     end else begin
+      cfg_last_q    <= cfg_i;
       restart_out_q <= restart_q;
       since_last_q  <= since_last_d;
+      old_epoch_q   <= old_epoch;
     end
   end
 
@@ -324,7 +335,7 @@ module lvt_bitrec
   end
   `LVT_ASSERT(
       SpacedAcrossWords,
-      tag_o.valid && decision_o[0].valid |-> since_base >= 8'(DecisionFloor) || since_base + 8'(decision_o[0].pos) >= 8'(DecisionFloor))
+      tag_o.valid && !old_epoch && decision_o[0].valid |-> since_base >= 8'(DecisionFloor) || since_base + 8'(decision_o[0].pos) >= 8'(DecisionFloor))
   `LVT_ASSERT(BubbleQuiet, !tag_o.valid |-> !decision_o[0].valid && !marker_o[0].valid)
 
 endmodule

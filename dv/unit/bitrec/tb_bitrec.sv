@@ -47,8 +47,11 @@ module tb_bitrec;
     endtask
 
     // EXPECTED WORDS
+    // The output for an old-epoch word after a commit is not specified,
+    // because the sequencer drops it, so only its tag is checked.
     typedef struct {
       word_tag_t tag;
+      bit old_epoch;
       longint first_sample;
       ref_decision_t decisions[$];
       ref_marker_t markers[$];
@@ -64,10 +67,11 @@ module tb_bitrec;
     bit restart_pending;  // the next accepted word of an active slot restarts it
     int bubble_permille;
     int unsigned errors, words_checked, full_words, marker_overflows, decisions_checked;
-    int unsigned markers_checked, break_markers;
+    int unsigned markers_checked, break_markers, old_epoch_decisions;
     string test_name;
     ref_decision_t seen[$];  // every decision of the reference, for directed checks
     bit long_run;  // +long runs the full lengths
+    bitrec_config commit_next;  // configuration that the next clock commits
 
     function void report_error(string text);
       errors++;
@@ -82,6 +86,11 @@ module tb_bitrec;
       end
       for (int index = 0; index < NumMarkers; index++)
       if (marker[index].valid && marker[index].kind == MARK_BREAK_END) break_markers++;
+      if (expected.old_epoch) begin
+        for (int lane = 0; lane < int'(DECISION_LANES); lane++)
+        if (decision[lane].valid) old_epoch_decisions++;
+        return;
+      end
       words_checked++;
       lanes_expected = expected.decisions.size();
       if (lanes_expected > int'(DECISION_LANES))
@@ -156,26 +165,33 @@ module tb_bitrec;
 
     // DRIVER
     // One call is one clock: the outputs of the word driven two clocks earlier
-    // are checked, then the next word or bubble is driven.
-    task clock_word(bit valid, bit active);
+    // are checked, then the next word or bubble is driven. The reference sees
+    // no old-epoch word.
+    task clock_word(bit valid, bit active, bit old_epoch = 1'b0);
       expected_t entry;
       bit line_level[NumLines];
       bit line_changed[NumLines];
+      bit modelled = active && !old_epoch;
       tick();
       if (pipeline.size() == 2) check_word(pipeline.pop_front());
+      if (commit_next != null) begin
+        cfg = commit_next.packed_cfg();
+        commit_next = null;
+      end
       entry.tag = '{valid: valid, epoch: epoch};
+      entry.old_epoch = old_epoch;
       entry.first_sample = now;
       tag_in = entry.tag;
       enable = active;
       restart = valid && active && restart_pending;
       if (restart) restart_pending = 1'b0;
-      if (valid && quiet_word() && (!active || model.next_action() >= now + SPC)) begin
+      if (valid && quiet_word() && (!modelled || model.next_action() >= now + SPC)) begin
         // Fast path for long periods, nothing can happen in this word
         for (int line = 0; line < NumLines; line++) begin
           level[line] = {SPC{generator.lines[line].level}};
           edges[line] = '0;
         end
-        if (active) model.quiet_word(SPC, generator.lines[LineData].level);
+        if (modelled) model.quiet_word(SPC, generator.lines[LineData].level);
         now += SPC;
       end else if (valid) begin
         for (int pos = 0; pos < int'(SPC); pos++) begin
@@ -184,7 +200,7 @@ module tb_bitrec;
             level[line][pos] = line_level[line];
             edges[line][pos] = line_changed[line];
           end
-          if (active) model.sample(now + pos, line_level, line_changed);
+          if (modelled) model.sample(now + pos, line_level, line_changed);
         end
         while (model.decisions.size() != 0) begin
           seen.push_back(model.decisions[0]);
@@ -763,6 +779,51 @@ module tb_bitrec;
                                break_markers - breaks_before));
     endtask
 
+    // COMMITS WITH WORDS IN FLIGHT
+    // The slot is committed alternately to CAN (T = 8, SJW 3) and SPI (CPOL 0,
+    // CPHA 0, select active low) with the clock line toggling every 3 samples,
+    // the data line high and the select line low. As at the top level, the
+    // configuration changes with the first of 1 to 4 old-epoch words that
+    // still reach the unit before the restart word.
+    function bitrec_config mode_config(bit can);
+      longint point = longint'($urandom_range(1, 6)) * 256;
+      bitrec_config next = fixed_async(PROTO_CAN, 8 * 256, point, 3);
+      if (!can) begin
+        next.proto = PROTO_SPI;
+        next.cpol = 1'b0;
+        next.cpha = 1'b0;
+        next.cs_high = 1'b0;
+      end
+      return next;
+    endfunction
+
+    task commit_in_flight(bitrec_config next, int in_flight);
+      config_now = next;
+      commit_next = next;
+      model.cfg = next;
+      repeat (in_flight) clock_word(1'b1, 1'b1, 1'b1);
+      new_epoch();
+    endtask
+
+    task test_commit_in_flight(int commits);
+      longint stop_sample;
+      generator.lines[LineSelect].drive(now, 1'b0, generator.planned[LineSelect]);
+      generator.lines[LineData].drive(now, 1'b1, generator.planned[LineData]);
+      stop_sample = now + longint'(commits + 1) * 64 * SPC;
+      for (longint at = now + 3; at < stop_sample; at += 3)
+      generator.lines[LineClock].toggle_at(at);
+      apply_config(mode_config(1'b1), 0);
+      bubble_permille = 0;
+      generator.glitch_permille = 0;
+      generator.jitter = 0.0;
+      for (int index = 0; index < commits; index++) begin
+        int in_flight = $urandom_range(1, 4);
+        run_until(now + longint'($urandom_range(20, 60) - in_flight) * SPC);
+        commit_in_flight(mode_config(index % 2 == 1), in_flight);
+      end
+      run_until(now + 20 * SPC);
+    endtask
+
     // A restart in mid-frame, frames without the idle gap, then after it
     task test_uart_restart(int rounds);
       for (int round = 0; round < rounds; round++) begin
@@ -832,6 +893,7 @@ module tb_bitrec;
         "can_boundary": test_can_boundary();
         "lin": test_lin(long_run ? 24 : 8);
         "lin_fast": test_lin_fast();
+        "commit_in_flight": test_commit_in_flight(long_run ? 40 : 12);
         "uart_restart": test_uart_restart(long_run ? 20 : 6);
         "uart_glitch": test_uart_glitch();
         default: $fatal(1, "unknown test %s", test_name);
@@ -852,15 +914,16 @@ module tb_bitrec;
         "can_boundary": coverage_ok = model.boundary_resyncs > 0 && full_words > 0;
         "lin": coverage_ok = model.break_marks > 0 && model.break_misses > 0 && markers_checked > 0;
         "lin_fast": coverage_ok = model.break_marks >= 9 && markers_checked > 0;
+        "commit_in_flight": coverage_ok = old_epoch_decisions > 0 && decisions_checked > 0;
         "uart_restart": coverage_ok = model.idle_blocked > 0 && decisions_checked > 0;
         "uart_glitch": coverage_ok = model.false_starts > 0 && full_words > 0;
         default: coverage_ok = decisions_checked > 0;
       endcase
 
       $display(
-          "%s seed %0d: words %0d, decisions %0d, markers %0d, full words %0d, marker overflow %0d, break markers %0d",
+          "%s seed %0d: words %0d, decisions %0d, markers %0d, full words %0d, marker overflow %0d, break markers %0d, old-epoch decisions %0d",
           test_name, seed, words_checked, decisions_checked, markers_checked, full_words,
-          marker_overflows, break_markers);
+          marker_overflows, break_markers, old_epoch_decisions);
       $display(
           "  model: hard sync %0d, resync %0d, clamp late %0d, clamp early %0d, floor %0d, false start %0d, break %0d, rate err %0d, cs %0d/%0d",
           model.hard_syncs, model.resync_inside, model.clamp_late, model.clamp_early,
