@@ -44,6 +44,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 
+# In the bit timing constants the resizer of timing-driven global placement stops with
+# RSZ-2008 on a flop output of wide fanout, so that unit is placed without it. Repair
+# after placement still times every path.
+ifeq ($(PNR_UNIT),bitrec_time)
+export GPL_TIMING_DRIVEN = 0
+endif
+
 # PLACEMENT
 # One free site on each side of every cell. Register banks placed abutted left too few
 # Metal2 access points between neighbouring pins, and the detailed router did not
