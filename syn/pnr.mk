@@ -60,4 +60,5 @@ gls: $(GLS_NETLIST) dv/gls/tb_gls.sv
 	  $(GLS_CELLS)/sg13g2_stdcell.v $(GLS_CELLS)/sg13g2_udp.v > $(GLS_OUT)/build.log 2>&1 \
 	  || { tail -n 20 $(GLS_OUT)/build.log; exit 1; }
 	@timeout 3600 vvp -n $(GLS_OUT)/tb_gls.vvp > $(GLS_OUT)/run.log 2>&1; status=$$?; tail -n 12 $(GLS_OUT)/run.log; \
-	  [ $$status -eq 0 ] && tail -n 2 $(GLS_OUT)/run.log | grep -q '^PASS'
+	  [ $$status -eq 0 ] && tail -n 2 $(GLS_OUT)/run.log | grep -q '^PASS' \
+	  || { echo "first error:"; grep -m 1 '^ERROR' $(GLS_OUT)/run.log; exit 1; }

@@ -26,6 +26,8 @@ module tb_gls;
   localparam logic [11:0] AddrLastTsLo = 12'h030;
   localparam logic [11:0] AddrLastTsHi = 12'h034;
   localparam logic [11:0] AddrLastInfo = 12'h038;
+  localparam logic [11:0] AddrRearmTsLo = 12'h040;
+  localparam logic [11:0] AddrRearmTsHi = 12'h044;
   localparam logic [11:0] AddrSlotProto = 12'h200;
   localparam logic [11:0] AddrSlotLines = 12'h204;
   localparam logic [11:0] AddrSlotPeriod = 12'h208;
@@ -38,17 +40,20 @@ module tb_gls;
   localparam logic [11:0] AddrCondCtrl = 12'h500;
   localparam logic [11:0] AddrCondSlots = 12'h504;
   localparam logic [11:0] AddrBranch = 12'h600;
+  localparam logic [11:0] AddrHoldoffLenLo = 12'h784;
   localparam logic [11:0] AddrUnmapped = 12'hFFC;
 
   // FRAMES
-  // Start samples are placed after the arm, so they are set at run time.
-  localparam int NumFrames = 3;
+  // Start samples are placed after each arm, so they are set at run time. Frames 0 to 2
+  // follow the first arm and frames 3 to 11 the second.
+  localparam int NumFrames = 12;
+  localparam int FirstCarried = 3;
   longint frame_start[NumFrames];
 
   function automatic logic [7:0] frame_data(input int frame);
     case (frame)
-      0: return 8'h41;
       1: return 8'h5A;
+      9: return 8'h96;
       default: return 8'h41;
     endcase
   endfunction
@@ -239,14 +244,15 @@ module tb_gls;
     return -1;
   endfunction
 
-  task automatic check_records();
+  int records = 0;
+
+  task automatic check_records(input int first_frame, input int end_frame);
     longint expected_ts;
     longint word;
     longint due;
-    int records = 0;
     logic [RecordW-1:0] expected;
     logic [RecordW-1:0] seen;
-    for (int frame = 0; frame < NumFrames; frame++) begin
+    for (int frame = first_frame; frame < end_frame; frame++) begin
       if (frame_data(frame) != Pattern) continue;
       expected_ts = deciding_sample(frame);
       word = expected_ts / Spc;
@@ -274,13 +280,12 @@ module tb_gls;
       end
       records++;
     end
-    if (seen_clock.size() != records)
-      fail($sformatf("%0d records, expected %0d", seen_clock.size(), records));
   endtask
 
   // SEQUENCE
   longint arm_sample;
   longint last_ts;
+  longint rearm_ts;
 
   initial begin
     // Reset from an unknown state
@@ -336,13 +341,13 @@ module tb_gls;
     frame_start[0] = arm_sample + 2 * FrameBits * BitPeriod + 3;
     frame_start[1] = frame_start[0] + FrameBits * BitPeriod + 37;
     frame_start[2] = frame_start[1] + FrameBits * BitPeriod + 21;
-    frames_placed  = NumFrames;
-    while (accepted * Spc < frame_start[NumFrames-1] + (FrameBits + 2) * BitPeriod)
+    frames_placed  = FirstCarried;
+    while (accepted * Spc < frame_start[FirstCarried-1] + (FrameBits + 2) * BitPeriod)
     @(posedge clk_i);
     repeat (2 * Latency) @(posedge clk_i);
 
     // Records and the trigger history
-    check_records();
+    check_records(0, FirstCarried);
     last_ts = deciding_sample(2);
     check_reg(AddrTrigCount, 32'd2, "TRIG_COUNT");
     check_reg(AddrLastTsLo, last_ts[31:0], "LAST_TS_LO");
@@ -350,6 +355,49 @@ module tb_gls;
     check_reg(AddrLastInfo, {1'b1, 17'd0, 6'(FieldUartData), 1'b0, 3'd0, 1'b0, 3'd0}, "LAST_INFO");
     check_reg(AddrStatus, 32'h0000_0101, "STATUS after the frames");
     if (irq_o !== 1'b0) fail("irq_o set with every interrupt disabled");
+
+    // CARRIED DECISIONS
+    // At 16 samples per bit and sample point 8 every decision of a frame falls one word after
+    // its bit start, at the position of the start edge. Start edges at positions 4 to 7 put
+    // every decision in the upper half of the word it is carried into.
+    write_reg(AddrHoldoffLenLo, 32'(Spc));
+    write_reg(AddrCtrl, 32'd1);
+    arm_sample = accepted * Spc;
+    check_reg(AddrError, 32'd0, "ERROR after the second ARM");
+    check_reg_masked(AddrStatus, 32'h0000_0001, 32'h0000_1073, "STATUS after the second ARM");
+
+    // Spaced frames at positions 4, 5, 6 and 7
+    frame_start[3] = arm_sample + FrameBits * BitPeriod + 12;
+    frame_start[4] = frame_start[3] + FrameBits * BitPeriod + 17;
+    frame_start[5] = frame_start[4] + FrameBits * BitPeriod + 25;
+    frame_start[6] = frame_start[5] + FrameBits * BitPeriod + 41;
+
+    // Minimum gap at position 6
+    frame_start[7] = frame_start[6] + FrameBits * BitPeriod + 23;
+    for (int frame = 8; frame < NumFrames; frame++)
+    frame_start[frame] = frame_start[frame-1] + FrameBits * BitPeriod;
+    frames_placed = NumFrames;
+    while (accepted * Spc < frame_start[NumFrames-1] + (FrameBits + 2) * BitPeriod)
+    @(posedge clk_i);
+    repeat (2 * Latency) @(posedge clk_i);
+
+    // Records, history and re-arm
+    check_records(FirstCarried, NumFrames);
+    last_ts  = deciding_sample(NumFrames - 1);
+    rearm_ts = last_ts + Spc;
+    check_reg(AddrTrigCount, 32'(records), "TRIG_COUNT after the carried frames");
+    check_reg(AddrLastTsLo, last_ts[31:0], "LAST_TS_LO after the carried frames");
+    check_reg(AddrLastTsHi, {16'd0, last_ts[47:32]}, "LAST_TS_HI after the carried frames");
+    check_reg(AddrLastInfo, {1'b1, 17'd0, 6'(FieldUartData), 1'b0, 3'd0, 1'b0, 3'd0},
+              "LAST_INFO after the carried frames");
+    check_reg(AddrRearmTsLo, rearm_ts[31:0], "REARM_TS_LO");
+    check_reg(AddrRearmTsHi, {1'b1, 15'd0, rearm_ts[47:32]}, "REARM_TS_HI");
+    check_reg(AddrStatus, 32'h0000_0101, "STATUS after the carried frames");
+    if (irq_o !== 1'b0) fail("irq_o set with every interrupt disabled");
+
+    // Record count
+    if (seen_clock.size() != records)
+      fail($sformatf("%0d records, expected %0d", seen_clock.size(), records));
 
     if (errors == 0) $display("PASS: %0d records checked, %0d clocks", seen_clock.size(), clock);
     else $display("FAIL: %0d errors", errors);
