@@ -399,9 +399,10 @@ flow's own synthesis (``PNR_UNIT=small``, synthesis only), with the kit's cell
 models and ``-gno-specify``. The units were laid out separately and no
 netlist of the whole top comes out of layout, so this is the closest netlist
 to what was laid out: the same flow, configuration and constraints. The
-netlist has 214,326 cells, of which 111,325 are ``sg13g2_buf_1`` that the flow
-puts on pass-through wires between flattened units and removes again at
-floorplan. Every flop starts unknown.
+netlist of RTL 6549953 has 260,882 cells, of which 136,051 are
+``sg13g2_buf_1`` that the flow puts on pass-through wires between flattened
+units and removes again at floorplan. Every flop starts unknown. Synthesis
+takes about 10 minutes, and the Icarus build and run about 45 seconds.
 
 The directed testbench ``dv/gls/tb_gls.sv`` computes every expected value
 from its own stimulus and the specification:
@@ -424,13 +425,25 @@ from its own stimulus and the specification:
   none.
 - ``TRIG_COUNT``, ``LAST_TS_LO``, ``LAST_TS_HI``, ``LAST_INFO`` and
   ``STATUS`` read back the expected values, and ``irq_o`` stays low.
+- The time holdoff is set to 8 samples (``SPC``) and ``ARM`` is written
+  again. Nine frames follow whose start edges lie in the upper half of their
+  words. At 16 samples per bit and sample point 8 every decision of such a
+  frame falls at the start edge's position in the word after its bit start,
+  so each is carried into that word at position 4 to 7. Four frames (0x41 at
+  positions 4, 5, 6 and 7) are spaced apart, and five follow back to back at
+  position 6 (0x41, 0x41, 0x96, 0x41, 0x41). Every 0x41 frame must give its
+  record as above.
+- The trigger history is read again, ``REARM_TS_LO`` and ``REARM_TS_HI`` must
+  hold the last timestamp plus 8, and exactly 10 records must have left.
 
-The run on the RTL of commit 004cde7 passed with both records at timestamps
-835 and 1,213 in 207 clocks, in about a minute. It was not repeated on this
-version. Two faults planted in copies of the netlist were caught:
-the timestamp's bit 0 of ``record_o`` tied to 0 (both records and
-``LAST_TS_LO`` wrong), and the reset of the ``pready_o`` flop removed
-(unknown outputs and ``pready_o`` high in reset).
+The run on the RTL of commit 6549953 passed with all 10 records in 483
+clocks. On the RTL of 9e8dce1, whose netlist sign-extends the carried
+bit-recovery positions, frame 2 of the first arming (start edge at position
+5) gave no record and no later frame gave one, so 1 of the 10 records left.
+Two faults planted in copies of the netlist of 004cde7 were caught: the
+timestamp's bit 0 of ``record_o`` tied to 0 (both records and ``LAST_TS_LO``
+wrong), and the reset of the ``pready_o`` flop removed (unknown outputs and
+``pready_o`` high in reset).
 
 What was run
 ------------
@@ -453,11 +466,13 @@ Run                     RTL      Result
 ``make pnr-seq``        03c6d04  second run, unfinished, -0.02 ns after global routing
 ``make pnr``, slot      03c6d04  ``bitrec_spi``, ``bitrec_i2c``, ``dec_async``, ``dec_sync`` pass, six parts unfinished
 ``make gls``            004cde7  pass, two records
+``make gls``            9e8dce1  fail, 1 of 10 records (carried positions sign-extended)
+``make gls``            6549953  pass, 10 records in 483 clocks
 ======================  =======  =========================================================
 
 The following were not run:
 
-- ``make synth`` and ``make gls`` on this version's RTL.
+- ``make synth`` on this version's RTL.
 - Layout of ``lvt_bist`` on this version's RTL, and a finished layout of
   ``lvt_seq`` or of six of the slot's ten parts (``bitrec_cand``,
   ``bitrec_nco``, ``bitrec_time``, ``bitrec_line``, ``bitrec_wide`` and
