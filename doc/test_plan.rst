@@ -48,7 +48,7 @@ are:
   few, 11 are enough), and a dominant seventh EOF bit is a clean end (9 idle
   bits are enough, 8 are not).
 - LIN frames with classic and enhanced checksums, each LIN error (sync,
-  parity, checksum, stop bit), and breaks of 13 bits, one sample less, and
+  parity, checksum, stop bit), and breaks of 11 bits, one sample less, and
   one that began before the commit.
 - I2C 7-bit and 10-bit addresses, a 10-bit read after a repeated START, a
   repeated START inside an address, a STOP after an acknowledged byte, and a

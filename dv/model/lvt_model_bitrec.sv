@@ -235,11 +235,11 @@ class lvt_model_bitrec;
       falling = prior && !now;
       rising = !prior && now;
 
-      // LIN break, a low period of at least 13 bits
+      // LIN break, a low period of at least 11 bits
       if (is_lin) begin
         if (falling) low_from = sample;
         if (rising && low_from >= 0) begin
-          if ((sample - low_from) * 256 >= 13 * cfg.period_fixed[slot])
+          if ((sample - low_from) * 256 >= 11 * cfg.period_fixed[slot])
             add_marker(markers, sample, MARK_BREAK_END);
           low_from = -1;
         end

@@ -22,7 +22,7 @@
     // Legal settings for every protocol, with short bit periods so that the
     // generator lines, which toggle about once in four words, make frames.
     // UART waits for ceil(F x T) quiet samples after the restart and LIN for
-    // a low of 13 bits, which such lines give only at the shortest periods.
+    // a low of 11 bits, which such lines give only at the shortest periods.
     task write_slot(int unsigned s, proto_e proto);
       int unsigned period;
       int unsigned sample_point;

@@ -1754,7 +1754,7 @@ module lvt_model_test;
       end
     endtask
 
-    // A low period of exactly 13 T (208 samples) ends in a break, one sample
+    // A low period of exactly 11 T (176 samples) ends in a break, one sample
   // less does not. A low period that began before the commit is not measured.
   task automatic lin_break_length(int unsigned low, bit before_commit, bit expected);
     string name = $sformatf("lin break of %0d samples%s", low,
@@ -2421,8 +2421,8 @@ module lvt_model_test;
       lin_frame(0, 'hEE, 'h54, 'h50, 9, LIN_SYNC_ERR, lin_bit(0, 7), 3);
       lin_frame(0, 'hEE, 'h55, 'h10, 9, LIN_PARITY_ERR, lin_bit(1, 7), 7);
       lin_frame(0, 'hEE, 'h55, 'h50, 2, LIN_FRAME_ERR, lin_bit(2, 7) + 16, 5);
-      lin_break_length(208, 0, 1);
-      lin_break_length(207, 0, 0);
+      lin_break_length(176, 0, 1);
+      lin_break_length(175, 0, 0);
       lin_break_length(300, 1, 0);
       i2c_seven_bit();
       i2c_ten_bit();
