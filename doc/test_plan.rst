@@ -177,6 +177,10 @@ can_random             5,000 CAN 2.0A/B frames with stuff, CRC, form and ACK err
                        the other slots on any protocol
 lin_random             5,000 LIN frames with breaks of 13 to 20 bits and short ones, bad sync,
                        wrong parity, classic and enhanced checksums right or wrong, stop bits low
+lin_fast_break         LIN at T = 16 with breaks of exactly 13 bus bits from a bus 1%, 2% and
+                       3% fast (201 to 205 samples), three frames at each rate: one
+                       ``LIN_BREAK`` record per frame, and a second model fed with the same
+                       words decodes every field of every frame
 i2c_random             5,000 I2C transfers with 7-bit and 10-bit addresses, the 10-bit read
                        after a repeated START, ACK and NACK, cuts by STOP or repeated START
                        inside a byte, SCL periods from the 8-sample minimum up and faster

@@ -182,7 +182,7 @@
     endfunction
 
     // Fewest bus bits whose low time is 13 receiver bit times and a sample
-    function int unsigned min_break(real period);
+    virtual function int unsigned min_break(real period);
       real need;
       need = real'(LinBreakBits) * setup.period_real() + 2.0 + real'(setup.jitter);
       return int'($ceil(need / period));

@@ -109,6 +109,40 @@
     endfunction
   endclass
 
+  // LIN frames with a break of exactly 13 bus bits, a one-bit delimiter,
+  // identifier 5, data 0x12 0x34, the classic checksum, no space between
+  // bytes and 30 idle bits. Each group of frames runs at the next bus bit
+  // time of the list.
+  class lvt_lin_short_break_gen extends lvt_lin_gen;
+    real bus_periods[$];
+    int unsigned group_frames = 1;
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+      keep_frames = 1;
+    endfunction
+
+    virtual function int unsigned min_break(real period);
+      return LinBreakBits;
+    endfunction
+
+    virtual function void next_frame();
+      frame.error_percent = 0;
+      frame.pattern_percent = 100;
+      frame.pattern = '{8'h12, 8'h34};
+      frame.enhanced = 0;
+      frame.id = 6'd5;
+      frame.fill_seed = 0;
+      frame.byte_space_roll = 50;  // no extra stop bit after any byte
+      frame.post_randomize();
+      frame.break_bits = LinBreakBits;
+      frame.delimiter_bits = 1;
+      frame.response_space = 0;
+      frame.idle_bits = 30;
+      setup.bus_period_fixed = bus_periods[(frames_sent / group_frames) % bus_periods.size()];
+    endfunction
+  endclass
+
   // PROTOCOL TESTS
   // CAN ERROR FRAME AND OVERLOAD FLAGS
   // Every other frame has a form error. Its error flag and delimiter are
@@ -1254,6 +1288,117 @@
       expect_records("CAN identifier formats", start_predicted, start_captured, gen.expected);
     endtask
 
+    // LIN BREAKS OF THE MINIMUM LENGTH FROM A FAST BUS
+    // Slot 0 at T = 16 takes breaks of exactly 13 bus bits from a bus 1%, 2%
+    // and 3% fast, three frames at each rate. The breaks are 205, 203 and
+    // 201 samples long, above 11 T (176), so every frame gives one LIN_BREAK
+    // record and the model decodes every field of it.
+    task lin_fast_break();
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      lvt_lin_short_break_gen gen;
+      int unsigned glitch_n[NumLines];
+      lvt_model listener;
+      lvt_model_field_t entries[$];
+      bit [11:0] err_addr;
+      longint unsigned words;
+      longint unsigned start_predicted;
+      longint unsigned start_captured;
+      int unsigned decoded;
+
+      configuration = quiet_config(PROTO_LIN);
+      setup = configuration.slots[0];
+      setup.period_int = 16;
+      setup.period_frac = 0;
+      setup.sample_int = 8;
+      setup.sample_frac = 0;
+      setup.sjw = 2;
+      setup.jitter = 0;
+      setup.data_invert = 0;
+      setup.lin_enhanced = 0;
+      configuration.finish();
+      setup.channel[LineData] = 0;
+      foreach (configuration.glitch[ch]) configuration.glitch[ch] = 0;
+      only_comparators(configuration, 4'b0001, 0);
+      configuration.cmp[0][0] = equal(LIN_BREAK, 32'h1, 32'h1);
+      configuration.holdoff_length_lo = 16;
+      configuration.bubble_percent = 0;
+      base.arm_config(configuration);
+
+      glitch_lines(configuration, glitch_n);
+      gen = new(env.stim, setup, glitch_n);
+      gen.bus_periods = '{15.84, 15.68, 15.52};
+      gen.group_frames = 3;
+      start_predicted = env.scoreboard.predicted;
+      start_captured = env.acq.captured;
+      void'(attach(configuration, gen, base.plusarg("FRAMES", 9)));
+
+      // A second model takes the accepted words and keeps its field log,
+      // because the coverage collector empties the log of the scoreboard's
+      // model at every word.
+      listener = new(build);
+      if (!listener.commit(env.image.regs, err_addr))
+        error($sformatf("the second model refused the commit at 0x%03h", err_addr));
+      listener.log_fields(1);
+      words = env.scoreboard.words;
+      while (!env.traffic_done() || env.stim.now <= gen.horizon + 4 * build.spc) begin
+        env.tick();
+        if (env.scoreboard.words == words) continue;
+        words = env.scoreboard.words;
+        listener.push_word(lvt_word_t'(env.driver.word));
+      end
+      expect_records("LIN breaks of 13 bus bits from a fast bus", start_predicted, start_captured,
+                     gen.log.size());
+
+      listener.take_field_log(0, entries);
+      decoded = lin_frames_decoded(gen, entries);
+      $display("LIN breaks of 13 bus bits from a fast bus: %0d of %0d frames decoded by the model, %0d fields logged",
+               decoded, gen.log.size(), entries.size());
+      if (decoded != gen.log.size() || entries.size() != 6 * gen.log.size()) begin
+        error($sformatf("%0d of %0d LIN frames decoded by the model, %0d fields logged", decoded,
+                        gen.log.size(), entries.size()));
+      end
+    endtask
+
+    // Frames of the log whose break, sync, identifier, data and checksum
+    // appear in the field log in that order, with nothing between them
+    function int unsigned lin_frames_decoded(lvt_lin_gen gen,
+                                             const ref lvt_model_field_t entries[$]);
+      field_id_e fields[6] = '{LIN_BREAK, LIN_SYNC, LIN_PID, LIN_DATA, LIN_DATA, LIN_CHECKSUM};
+      int unsigned occurrences[6] = '{0, 0, 0, 0, 1, 0};
+      bit [31:0] values[6];
+      int unsigned decoded;
+      int unsigned at;
+      bit whole;
+      decoded = 0;
+      at = 0;
+      foreach (gen.log[i]) begin
+        values = '{
+            32'h1,
+            32'(gen.log[i].sync),
+            32'(gen.log[i].pid),
+            32'(gen.log[i].data[0]),
+            32'(gen.log[i].data[1]),
+            32'(gen.log[i].checksum)
+        };
+        whole = 1;
+        for (int unsigned k = 0; k < 6; k++) begin
+          if (at + k >= entries.size() || entries[at+k].field != fields[k] ||
+              entries[at+k].value != values[k] || entries[at+k].occurrence != occurrences[k])
+            whole = 0;
+        end
+        if (whole) begin
+          decoded++;
+          at += 6;
+          continue;
+        end
+
+        // resume at the next break
+        do at++; while (at < entries.size() && entries[at].field != LIN_BREAK);
+      end
+      return decoded;
+    endfunction
+
     // I2C DIRECTED TESTS
 
     task i2c_restart_address();
@@ -1403,6 +1548,7 @@
         "can_overload": can_overload();
         "uart_glitch_start": uart_glitch_start();
         "can_id_format": can_id_format();
+        "lin_fast_break": lin_fast_break();
         "i2c_restart_address": i2c_restart_address();
         "i2c_address_format": i2c_address_format();
         "can_and": and_pattern(PROTO_CAN);
