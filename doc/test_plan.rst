@@ -369,11 +369,19 @@ reset_frame         reset in the middle of a frame of each protocol, a shadow wr
 bist_frame          a SLOT or TREE session started in the middle of a CAN, LIN or I2C frame
                     while armed, signatures checked, then ARM with frames still running,
                     and 8,000 clocks of frames that must give records
+idle_slot_levels    two UART slots under the AND of one comparator each that matches every
+                    character. A commit turns OFF the slot whose level is set, and so does
+                    a commit after a TREE session that the model shows ending with that
+                    level set. The characters of the other slot must give no record
+protocol_switch     commits 20 to 60 clocks apart switch slot 0 between CAN and SPI, with
+                    the clock line toggling every 3 samples, data high and select low. The
+                    design's assertions must hold, and no record is expected
 ==================  ====================================================================
 
-We ran each of them once per build on its seed from ``dv/tests/tests.list``
-through ``make -f dv/dv.mk run-list`` with a list of those lines. All of them
-pass, with every record equal to the model's and a timestamp error of 0.
+We ran the first seven once per build on their seeds from
+``dv/tests/tests.list`` through ``make -f dv/dv.mk run-list`` with a list of
+those lines. All of them pass, with every record equal to the model's and a
+timestamp error of 0.
 ``disarm_record``, ``long_stall`` and ``bist_frame`` are from the last
 version of the file, and the other four from the version before, which
 differed only in those three tests.
@@ -405,6 +413,14 @@ We also ran ``bist_start_record`` on its own on this version (seeds 507 and
 START dropped the record due in the clock after it, so the failures in the
 corner probe table above belong to an earlier version. Every probe of both
 tables also passed in the ``make ci`` runs of this version.
+
+``lin_fast_break``, ``idle_slot_levels`` and ``protocol_switch`` (seeds 701
+to 706) fail on the RTL of this version in both builds. The design drives
+none of the 9 ``LIN_BREAK`` records of ``lin_fast_break``, and in
+``idle_slot_levels`` it drives a record for each of the 5 characters of
+slot 1 after either commit. ``protocol_switch`` stops at the design
+assertion ``SpacedAcrossWords`` 4 clocks after the commit to SPI in the large
+build and after the commit back to CAN in the small one.
 
 ``dv/tests/tests_known.list`` holds the tests that fail, each with a line
 that gives the reason, and the README lists them as known issues. It runs

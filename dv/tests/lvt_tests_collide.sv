@@ -1,3 +1,50 @@
+  // GENERATORS FOR COLLISION TESTS
+  // UART 8N1 characters of one value with three idle bits after each. The
+  // bits are laid out here and not drawn, because a subclass of
+  // lvt_uart_frame with a constraint changes how Verilator draws every UART
+  // frame of a run, including those of the other tests.
+  class lvt_uart_char_gen extends lvt_uart_gen;
+    bit [7:0] character;
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function void emit_frame();
+      bit bits[$];
+      real period;
+      period = setup.bus_period();
+      bits.push_back(1'b0);
+      for (int i = 0; i < 8; i++) bits.push_back(character[i]);
+      bits.push_back(1'b1);
+      line_put(LineData, horizon, 1'b0);
+      for (int i = 1; i < bits.size(); i++) begin
+        if (bits[i] != bits[i-1])
+          line_put(LineData, horizon + longint'($floor(real'(i) * period)), bits[i]);
+      end
+      horizon = horizon + longint'($floor(real'(bits.size() + 3) * period));
+      flush_line(LineData, horizon);
+      frames_sent++;
+      note_frame(PROTO_UART);
+    endfunction
+  endclass
+
+  // The clock line toggles every `half` samples
+  class lvt_square_gen extends lvt_bus_gen;
+    int unsigned half = 1;
+
+    function new(lvt_stimulus stim, lvt_slot_setup setup, int unsigned glitch_n[NumLines]);
+      super.new(stim, setup, glitch_n);
+    endfunction
+
+    virtual function void emit_frame();
+      int unsigned ch;
+      ch = setup.channel[LineClock];
+      if (!stim.put(ch, horizon, !stim.last_level(ch))) put_failures++;
+      horizon = horizon + half;
+    endfunction
+  endclass
+
   // PROBES OF COLLISIONS THAT THE SPECIFICATION SETTLES
   class lvt_collide_tests;
     lvt_tests base;
@@ -681,7 +728,7 @@
     // armed. Once the session is done the engine is armed again with frames
     // still on the lines, and the frames that follow must trigger.
     static function bit needs_bist(string name);
-      return name == "bist_frame";
+      return name == "bist_frame" || name == "idle_slot_levels";
     endfunction
 
     task bist_frame();
@@ -724,6 +771,256 @@
       bist_env.bist_report();
     endtask
 
+    // IDLE SLOT LEVELS AFTER A COMMIT
+    // Slots 0 and 1 run UART 8N1 at T = 16 on channels 0 and 3, and
+    // condition 0 is the AND of comparator 0 of each, which matches every
+    // character. Slot 0 takes three characters and sets its level. A commit
+    // turns slot 0 OFF, and slot 1 takes five characters. Every slot's
+    // levels clear at the first word of the new epoch, so nothing triggers.
+    // The same must hold after a TREE session that leaves comparator 0 of
+    // slot 0 matched, since the slot stays IDLE through the next commit.
+    function lvt_config idle_pair();
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      configuration = proto_tests.quiet_config(PROTO_UART);
+      configuration.slots[1].proto = PROTO_UART;
+      for (int unsigned s = 0; s < 2; s++) begin
+        setup = configuration.slots[s];
+        setup.traffic_roll = 1;
+        setup.period_int = 16;
+        setup.period_frac = 0;
+        setup.sample_int = 8;
+        setup.sample_frac = 0;
+        setup.sjw = 2;
+        setup.jitter = 0;
+        setup.data_bits = 8;
+        setup.parity = PARITY_NONE;
+        setup.stop2 = 0;
+        setup.data_invert = 0;
+        setup.error_percent = 0;
+        setup.glitch_percent = 0;
+        setup.bus_period_fixed = 16.0;
+      end
+      configuration.finish();
+      configuration.slots[0].channel[LineData] = 0;
+      configuration.slots[1].channel[LineData] = 3;
+      foreach (configuration.glitch[ch]) configuration.glitch[ch] = 0;
+
+      base.frequent_trigger(configuration, 16);
+      for (int unsigned s = 0; s < MaxSlots; s++) begin
+        for (int unsigned c = 0; c < NumComparators; c++) configuration.cmp[s][c] = '0;
+      end
+      configuration.cmp[0][0] = proto_tests.equal(UART_DATA, 32'h0, 32'h0);
+      configuration.cmp[1][0] = proto_tests.equal(UART_DATA, 32'h0, 32'h0);
+      for (int unsigned k = 0; k < MaxConditions; k++) configuration.cond[k] = '0;
+      configuration.cond[0].enable = 1;
+      configuration.cond[0].top_and = 1;
+      configuration.cond[0].slot_mask = 2'b11;
+      configuration.cond[0].cmp_mask[0] = 4'b0001;
+      configuration.cond[0].cmp_mask[1] = 4'b0001;
+      configuration.bubble_percent = 0;
+      return configuration;
+    endfunction
+
+    task send_characters(lvt_config configuration, int unsigned s, bit [7:0] character,
+                         int unsigned frames);
+      int unsigned glitch_n[NumLines];
+      lvt_uart_char_gen gen;
+      for (int l = 0; l < NumLines; l++) begin
+        glitch_n[l] = configuration.glitch[configuration.slots[s].channel[l]];
+      end
+      gen = new(env.stim, configuration.slots[s], glitch_n);
+      gen.character = character;
+      void'(proto_tests.attach(configuration, gen, frames));
+      env.run_traffic();
+      while (env.stim.now <= gen.horizon) env.tick();
+      env.drain();
+    endtask
+
+    // No record from the model or the design since the counts given
+    function void expect_none(string what, longint unsigned predicted, longint unsigned captured);
+      predicted = env.scoreboard.predicted - predicted;
+      captured  = env.acq.captured - captured;
+      $display("%s: %0d records predicted by the model, %0d driven", what, predicted, captured);
+      if (predicted != 0) env.error($sformatf("%s: the model predicts %0d records", what, predicted));
+      if (captured != 0) env.error($sformatf("%s: the design drove %0d records", what, captured));
+    endfunction
+
+    task idle_slot_levels();
+      lvt_bist_env bist_env;
+      lvt_config configuration;
+      lvt_model_bist probe;
+      longint unsigned predicted;
+      longint unsigned captured;
+      bit [31:0] seed;
+      int unsigned length;
+      bit matched;
+      if (!$cast(bist_env, env)) $fatal(1, "idle_slot_levels needs the self-test environment");
+      configuration = idle_pair();
+      base.arm_config(configuration);
+
+      // Slot 0 matched, then OFF from a commit
+      predicted = env.scoreboard.predicted;
+      captured  = env.acq.captured;
+      send_characters(configuration, 0, 8'h41, 3);
+      expect_none("three characters on slot 0 alone", predicted, captured);
+      configuration.slots[0].proto = PROTO_OFF;
+      env.write_config(configuration, 0);
+      env.arm();
+      predicted = env.scoreboard.predicted;
+      captured  = env.acq.captured;
+      send_characters(configuration, 1, 8'h42, 5);
+      expect_none("five characters on slot 1 after a commit turned slot 0 OFF", predicted, captured);
+
+      // A TREE session that ends with comparator 0 of slot 0 matched
+      configuration.slots[0].proto = PROTO_UART;
+      env.write_config(configuration, 0);
+      env.arm();
+      probe = new(build);
+      matched = 0;
+      for (int unsigned tries = 0; tries < 200 && !matched; tries++) begin
+        seed = $urandom;
+        length = pick(100, 1500);
+        probe.tree_session(seed, length);
+        matched = probe.slots[0].level(0);
+      end
+      if (!matched) begin
+        env.error("no TREE session of 200 drawn leaves comparator 0 of slot 0 matched");
+        return;
+      end
+      $display("TREE session, seed 0x%08h, %0d words: comparator 0 of slot 0 ends matched", seed,
+               length);
+      bist_env.run_session(1, seed, length);
+      configuration.slots[0].proto = PROTO_OFF;
+      env.write_config(configuration, 0);
+      env.arm();
+      predicted = env.scoreboard.predicted;
+      captured  = env.acq.captured;
+      send_characters(configuration, 1, 8'h42, 5);
+      expect_none("five characters on slot 1 after a TREE session and a commit with slot 0 OFF",
+                  predicted, captured);
+      bist_env.bist_report();
+    endtask
+
+    // PROTOCOL CHANGES BY COMMITS
+    // Slot 0 takes its clock from channel 0, data from channel 1 and select
+    // from channel 2. Data stays high, select stays low and the clock
+    // toggles every 3 samples. Commits 20 to 60 clocks apart switch the slot
+    // between CAN (T = 8, SP 1 to 6, SJW 3) and SPI (CPOL 0, CPHA 0, select
+    // active low, 8-bit words), and comparator 0 follows with CAN_SOF or
+    // SPI_WORD on a triggering branch. The words of the old epoch that reach
+    // bit recovery after each commit still make decisions. Neither line
+    // gives a start of frame or a CS assert after a restart, so the model
+    // predicts no record, and the design must drive exactly its records.
+    function lvt_config switch_config();
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      configuration = base.new_config(PROTO_SPI, 0);
+      configuration.finish();
+      for (int unsigned s = 1; s < MaxSlots; s++) configuration.slots[s].proto = PROTO_OFF;
+      foreach (configuration.glitch[ch]) configuration.glitch[ch] = 0;
+      setup = configuration.slots[0];
+      setup.channel[LineClock] = 0;
+      setup.channel[LineData] = 1;
+      setup.channel[LineSelect] = 2;
+      setup.clock_invert = 0;
+      setup.data_invert = 0;
+      setup.select_invert = 0;
+      setup.period_int = 8;
+      setup.period_frac = 0;
+      setup.sample_int = 4;
+      setup.sample_frac = 0;
+      setup.sjw = 3;
+      setup.word_bits = 8;
+      setup.msb_first = 1;
+      setup.cpol = 0;
+      setup.cpha = 0;
+      setup.cs_high = 0;
+
+      base.frequent_trigger(configuration, build.spc);
+      for (int unsigned s = 0; s < MaxSlots; s++) begin
+        for (int unsigned c = 0; c < NumComparators; c++) configuration.cmp[s][c] = '0;
+      end
+      configuration.cmp[0][0] = proto_tests.equal(SPI_WORD, 32'h0, 32'h0);
+      for (int unsigned k = 0; k < MaxConditions; k++) configuration.cond[k] = '0;
+      configuration.cond[0].enable = 1;
+      configuration.cond[0].slot_mask = 1;
+      configuration.cond[0].cmp_mask[0] = 4'b0001;
+      configuration.bubble_percent = 0;
+      return configuration;
+    endfunction
+
+    function void switch_to(lvt_config configuration, proto_e proto);
+      configuration.slots[0].proto = proto;
+      if (proto == PROTO_CAN) configuration.slots[0].sample_int = pick(1, 6);
+      configuration.cmp[0][0].field = (proto == PROTO_CAN) ? CAN_SOF : SPI_WORD;
+    endfunction
+
+    task protocol_switch();
+      lvt_config configuration;
+      lvt_square_gen clock_gen;
+      lvt_slot_setup lines;
+      lvt_apb_req request;
+      int unsigned glitch_n[NumLines];
+      bit [31:0] target[int unsigned];
+      bit [31:0] data;
+      longint unsigned last_arm;
+      longint unsigned predicted;
+      longint unsigned captured;
+      longint unsigned dropped;
+      proto_e proto;
+      int unsigned to_can;
+      int unsigned to_spi;
+      configuration = switch_config();
+      switch_to(configuration, PROTO_CAN);
+      env.drain();
+      void'(env.stim.put(1, env.stim.now, 1'b1));
+      void'(env.stim.put(2, env.stim.now, 1'b0));
+      env.run_words(4);
+      env.write_config(configuration, 0);
+      env.arm();
+      env.apply_knobs(configuration);
+      env.apb.idle_percent = 0;
+      lines = new();
+      lines.proto = PROTO_OFF;
+      lines.channel[LineClock] = 0;
+      clock_gen = new(env.stim, lines, glitch_n);
+      clock_gen.half = 3;
+      clock_gen.frames_left = 1 << 30;
+      env.gens.push_back(clock_gen);
+
+      predicted = env.scoreboard.predicted;
+      captured = env.acq.captured;
+      dropped = env.scoreboard.dropped;
+      last_arm = env.clock;
+      to_can = 0;
+      to_spi = 0;
+      for (int unsigned index = 0; index < base.plusarg("COMMITS", 40); index++) begin
+        proto = (configuration.slots[0].proto == PROTO_CAN) ? PROTO_SPI : PROTO_CAN;
+        switch_to(configuration, proto);
+        target.delete();
+        configuration.put_all(target);
+        env.write_map(target, 0);
+        last_arm += pick(20, 60);
+        while (env.clock + 2 < last_arm) env.tick();
+        request = env.post(1, AddrCtrl, CtrlArm, 4'hF);
+        while (!request.done) env.tick();
+        last_arm = request.clock;
+        env.read(AddrStatus, data);
+        if (proto == PROTO_CAN) to_can++;
+        else to_spi++;
+      end
+      env.drain();
+      predicted = env.scoreboard.predicted - predicted - (env.scoreboard.dropped - dropped);
+      captured  = env.acq.captured - captured;
+      $display("protocol switches: %0d commits to CAN, %0d to SPI, %0d records predicted by the model, %0d driven",
+               to_can, to_spi, predicted, captured);
+      if (captured != predicted) begin
+        env.error($sformatf("protocol switches: the design drove %0d records, the model predicts %0d",
+                            captured, predicted));
+      end
+    endtask
+
     task run(string name, output bit found);
       found = 1;
       case (name)
@@ -734,6 +1031,8 @@
         "long_stall": long_stall();
         "reset_frame": reset_frame();
         "bist_frame": bist_frame();
+        "idle_slot_levels": idle_slot_levels();
+        "protocol_switch": protocol_switch();
         default: found = 0;
       endcase
     endtask
