@@ -48,7 +48,7 @@ are:
   few, 11 are enough), and a dominant seventh EOF bit is a clean end (9 idle
   bits are enough, 8 are not).
 - LIN frames with classic and enhanced checksums, each LIN error (sync,
-  parity, checksum, stop bit), and breaks of 13 bits, one sample less, and
+  parity, checksum, stop bit), and breaks of 11 bits, one sample less, and
   one that began before the commit.
 - I2C 7-bit and 10-bit addresses, a 10-bit read after a repeated START, a
   repeated START inside an address, a STOP after an acknowledged byte, and a
@@ -177,6 +177,10 @@ can_random             5,000 CAN 2.0A/B frames with stuff, CRC, form and ACK err
                        the other slots on any protocol
 lin_random             5,000 LIN frames with breaks of 13 to 20 bits and short ones, bad sync,
                        wrong parity, classic and enhanced checksums right or wrong, stop bits low
+lin_fast_break         LIN at T = 16 with breaks of exactly 13 bus bits from a bus 1%, 2% and
+                       3% fast (201 to 205 samples), three frames at each rate: one
+                       ``LIN_BREAK`` record per frame, and a second model fed with the same
+                       words decodes every field of every frame
 i2c_random             5,000 I2C transfers with 7-bit and 10-bit addresses, the 10-bit read
                        after a repeated START, ACK and NACK, cuts by STOP or repeated START
                        inside a byte, SCL periods from the 8-sample minimum up and faster
@@ -365,11 +369,19 @@ reset_frame         reset in the middle of a frame of each protocol, a shadow wr
 bist_frame          a SLOT or TREE session started in the middle of a CAN, LIN or I2C frame
                     while armed, signatures checked, then ARM with frames still running,
                     and 8,000 clocks of frames that must give records
+idle_slot_levels    two UART slots under the AND of one comparator each that matches every
+                    character. A commit turns OFF the slot whose level is set, and so does
+                    a commit after a TREE session that the model shows ending with that
+                    level set. The characters of the other slot must give no record
+protocol_switch     commits 20 to 60 clocks apart switch slot 0 between CAN and SPI, with
+                    the clock line toggling every 3 samples, data high and select low. The
+                    design's assertions must hold, and no record is expected
 ==================  ====================================================================
 
-We ran each of them once per build on its seed from ``dv/tests/tests.list``
-through ``make -f dv/dv.mk run-list`` with a list of those lines. All of them
-pass, with every record equal to the model's and a timestamp error of 0.
+We ran the first seven once per build on their seeds from
+``dv/tests/tests.list`` through ``make -f dv/dv.mk run-list`` with a list of
+those lines. All of them pass, with every record equal to the model's and a
+timestamp error of 0.
 ``disarm_record``, ``long_stall`` and ``bist_frame`` are from the last
 version of the file, and the other four from the version before, which
 differed only in those three tests.
@@ -401,6 +413,14 @@ We also ran ``bist_start_record`` on its own on this version (seeds 507 and
 START dropped the record due in the clock after it, so the failures in the
 corner probe table above belong to an earlier version. Every probe of both
 tables also passed in the ``make ci`` runs of this version.
+
+``lin_fast_break``, ``idle_slot_levels`` and ``protocol_switch`` (seeds 701
+to 706) fail on the RTL of this version in both builds. The design drives
+none of the 9 ``LIN_BREAK`` records of ``lin_fast_break``, and in
+``idle_slot_levels`` it drives a record for each of the 5 characters of
+slot 1 after either commit. ``protocol_switch`` stops at the design
+assertion ``SpacedAcrossWords`` 4 clocks after the commit to SPI in the large
+build and after the commit back to CAN in the small one.
 
 ``dv/tests/tests_known.list`` holds the tests that fail, each with a line
 that gives the reason, and the README lists them as known issues. It runs
