@@ -75,10 +75,11 @@ module lvt_seq
   end
 
   // A session ends with a disarm while test_i is high, or at the latest when test_i falls.
-  // Both send every slot to IDLE until the next commit. The disarm is taken a clock late,
-  // which keeps the APB inputs out of the slot restart and bit recovery. It comes in the last
-  // clock of the session, and the first word from the sample port reaches bit recovery four
-  // clocks after the stop at the earliest.
+  // Both send every slot to IDLE until the next commit, and every slot restarts, still idle,
+  // at the next word of the current epoch. The disarm is taken a clock late, which keeps the
+  // APB inputs out of the slot restart and bit recovery. It comes in the last clock of the
+  // session, and the first word from the sample port reaches bit recovery four clocks after
+  // the stop at the earliest.
   logic test_q;
   logic session_disarm_q;
   logic session_stop;

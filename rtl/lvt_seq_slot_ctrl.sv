@@ -38,7 +38,8 @@ slot_state_e state_q, state_d;
     active_d  = active_q;
     state_d   = state_q;
 
-    // A session restarts every slot at each of its commits, whatever the slot's activity.
+    // Every slot restarts at the first word of an epoch, also one that stays or goes idle,
+    // so that no comparator level outlives its epoch.
     if (restart_word) begin
       pending_d = 1'b0;
       if (test_i) state_d = SLOT_TEST;
@@ -47,8 +48,11 @@ slot_state_e state_q, state_d;
       state_d = SLOT_RUN;
     end
 
+    // The end of a session idles the slot at once and restarts it, still idle, at the first
+    // word of the epoch that the session end opens.
     if (stop_i) begin
-      pending_d = 1'b0;
+      pending_d = 1'b1;
+      active_d  = 1'b0;
       state_d   = SLOT_IDLE;
     end
 
@@ -71,7 +75,7 @@ slot_state_e state_q, state_d;
   end
 
   assign enable_o  = state_d != SLOT_IDLE;
-  assign restart_o = restart_word && !stop_i && state_d != SLOT_IDLE;
+  assign restart_o = restart_word && !stop_i;
 
   // RUN STATE FOR SOFTWARE
   logic [RUN_DELAY-1:0] run_q;
@@ -93,11 +97,11 @@ slot_state_e state_q, state_d;
       state_q == SLOT_IDLE || state_q == SLOT_RESYNC || state_q == SLOT_RUN || state_q == SLOT_TEST)
   `LVT_ASSERT(ResyncOneWord, state_q == SLOT_RESYNC |=> state_q != SLOT_RESYNC)
   `LVT_ASSERT(ResyncThenRun, state_q == SLOT_RESYNC && !restart_word |=> state_q == SLOT_RUN)
-  `LVT_ASSERT(WakeNeedsCommit, state_q == SLOT_IDLE && state_d != SLOT_IDLE |-> pending_q)
-  `LVT_ASSERT(PendingFromCommit, !pending_q && pending_d |-> commit_i)
-  `LVT_ASSERT(RestartOnlyActive, restart_o |-> active_q || test_i)
+  `LVT_ASSERT(WakeNeedsRestart, state_q == SLOT_IDLE && state_d != SLOT_IDLE |-> restart_o)
+  `LVT_ASSERT(PendingFromCommitOrStop, !pending_q && pending_d |-> commit_i || stop_i)
+  `LVT_ASSERT(RestartOnCurrentWord, restart_o |-> line_tag_i.valid && line_tag_i.epoch == epoch_i)
+  `LVT_ASSERT(IdleRestartInactive, restart_o && state_d == SLOT_IDLE |-> !active_q && !test_i)
   `LVT_ASSERT(TestOnlyInSession, state_d == SLOT_TEST |-> test_i)
-  `LVT_ASSERT(RestartIsResyncOrTest, restart_o |-> state_d == SLOT_RESYNC || state_d == SLOT_TEST)
   `LVT_ASSERT(IdleAfterSession, stop_i |=> state_q == SLOT_IDLE)
 
 endmodule

@@ -444,7 +444,7 @@ package seq_tb_pkg;
     } state_t;
 
     state_t state[NSL];
-    bit waiting[NSL];
+    bit waiting[NSL];  // the next word of the current epoch restarts the slot
     bit active[NSL];
     bit run_history[$];  // run bits of earlier clocks, newest last, NSL per clock
     bit enable[NSL];
@@ -473,13 +473,14 @@ package seq_tb_pkg;
     endfunction
 
     // Outputs of this clock from the word at the bitrec input, then the commit of this clock.
-    // During a self-test session every slot restarts into TEST at each commit, and the end of
-    // the session (a DISARM while it runs, or the session flag falling) idles every slot. The
-    // DISARM takes effect in the clock after its write.
+    // Every slot, active or not, restarts at the first word of the epoch that a commit opens.
+    // During a self-test session the restart goes to TEST. The end of a session (a DISARM
+    // while it runs, taken in the clock after its write, or the session flag falling) idles
+    // every slot at once, and every slot restarts, still idle, at the next word of the
+    // current epoch.
     function void step(bit commit, bit new_active[NSL], bit line_valid, bit line_current,
                        bit test = 0, bit disarm = 0);
       bit session_end;
-      bit restart_word;
       session_end = session_disarm_before || (test_before && !test);
       session_disarm_before = disarm && test;
       test_before = test;
@@ -488,20 +489,23 @@ package seq_tb_pkg;
       end
       repeat (NSL) void'(run_history.pop_front());
       for (int s = 0; s < NSL; s++) begin
-        restart_word = waiting[s] && line_valid && line_current;
-        if (restart_word) begin
+        restart[s] = 0;
+        if (waiting[s] && line_valid && line_current) begin
           waiting[s] = 0;
+          restart[s] = 1;
           if (test) state[s] = TEST;
-          else state[s] = active[s] ? RESYNC : IDLE;
+          else if (active[s]) state[s] = RESYNC;
+          else state[s] = IDLE;
         end else if (state[s] == RESYNC) begin
           state[s] = RUN;
         end
         if (session_end) begin
-          waiting[s] = 0;
-          state[s]   = IDLE;
+          waiting[s] = 1;
+          active[s] = 0;
+          restart[s] = 0;
+          state[s] = IDLE;
         end
-        enable[s]  = state[s] != IDLE;
-        restart[s] = restart_word && state[s] != IDLE;
+        enable[s] = state[s] != IDLE;
         run_history.push_back(state[s] == RUN);
         if (commit) begin
           waiting[s] = 1;

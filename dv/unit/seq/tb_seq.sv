@@ -131,6 +131,7 @@ module tb_seq;
     model_t model;
     cfg_t pending_cfg;
     bit commit_prev;
+    bit session_end_prev;  // DISARM during a session, which also opens an epoch
     word_t prev_word;
     bit [EpochW-1:0] epoch;
     int stale_left;  // words still tagged with the old epoch after a commit
@@ -289,12 +290,18 @@ module tb_seq;
         line_lag = $urandom_range(2, 5);
         epoch = epoch + 1'b1;
         epoch_i = epoch;
+      end else if (session_end_prev) begin
+        line_old_epoch = epoch;
+        line_lag = $urandom_range(2, 5);
+        epoch = epoch + 1'b1;
+        epoch_i = epoch;
       end
       commit_i = commit;
       disarm_i = disarm;
       test_i   = session_test;
       slot_clock(commit_prev);
       commit_prev = commit && !disarm;
+      session_end_prev = disarm && session_test;
       if (commit && !disarm) begin
         pending_cfg = next_cfg;
         pending_slot_cfg = plan_slot_cfg;
@@ -354,6 +361,7 @@ module tb_seq;
       have_expected = 0;
       prev_word = null;
       commit_prev = 0;
+      session_end_prev = 0;
       stale_left = 0;
       model.reset();
       slot_ref.reset();
@@ -755,6 +763,14 @@ module tb_seq;
       return count;
     endfunction
 
+    // Index of the first logged clock with a restart, or -1
+    function int first_restart();
+      foreach (slot_restart_log[i]) begin
+        if (slot_restart_log[i] != '0) return i;
+      end
+      return -1;
+    endfunction
+
     function int run_gaps_of(int s);
       int count = 0;
       foreach (slot_run_log[i]) count += int'(!slot_run_log[i][s]);
@@ -764,6 +780,8 @@ module tb_seq;
     task directed_slots();
       cfg_t cfg;
       bit [NUM_SLOTS-1:0] first, second;
+      int restart_at;
+      bit every_once;
       if (NUM_SLOTS < 2) return;
       cfg = new();
       cfg.clear();
@@ -776,21 +794,31 @@ module tb_seq;
       settle(20);
       expect_that(slot_enable_o == first && slot_run_o == first, "slots: first commit runs slot 0");
 
-      // Commit while armed: slot 1 wakes from idle and slot 0 goes to idle
+      // Commit while armed: slot 1 wakes from idle and slot 0 goes to idle. Both restart at
+      // the same word, slot 0 with its enable low, and so does every slot that stays idle.
       plan_slots(second);
       clear_slot_logs();
       do_commit(cfg);
       settle(20);
-      expect_that(restarts_of(1) == 1 && restarts_of(0) == 0, "slots: wake restarts slot 1 once");
+      restart_at = first_restart();
+      expect_that(restarts_of(1) == 1, "slots: wake restarts slot 1 once");
+      expect_that(restarts_of(0) == 1, "slots: slot 0 restarts once as it goes idle");
+      expect_that(
+          restart_at >= 0 && slot_restart_log[restart_at] == '1
+                  && slot_enable_log[restart_at] == second,
+          "slots: every slot restarts at the first word of the epoch");
       expect_that(slot_enable_o == second && slot_run_o == second,
                   "slots: slot 1 runs, slot 0 idles");
       expect_that(slot_enable_log[$] == second, "slots: enables follow the commit");
 
-      // Commit with no change: the running slot restarts and misses RUN for one word
+      // Commit with no change: the running slot restarts and misses RUN for one word, and the
+      // idle slots restart with it
       clear_slot_logs();
       do_commit(cfg);
       settle(20);
-      expect_that(restarts_of(1) == 1 && restarts_of(0) == 0, "slots: unchanged commit restarts");
+      every_once = 1;
+      for (int s = 0; s < NUM_SLOTS; s++) every_once &= restarts_of(s) == 1;
+      expect_that(every_once, "slots: unchanged commit restarts every slot once");
       expect_that(run_gaps_of(1) == 1 && slot_run_o == second, "slots: one word out of RUN");
 
       // DISARM leaves the slots alone
@@ -829,6 +857,7 @@ module tb_seq;
       bit restarts_ok;
       bit ok;
       int overruns_before;
+      int restart_at;
       first = NUM_SLOTS'(1);
       every = '1;
       line_bubble_pct = 30;
@@ -900,22 +929,27 @@ module tb_seq;
       expect_that(all_logged(slot_enable_log, every),
                   "session: slots stay enabled across a commit");
 
-      // End of the session: DISARM while the session runs, then the flag falls
+      // End of the session: DISARM while the session runs, then the flag falls. The DISARM
+      // opens an epoch, whose first word restarts every slot without waking it.
       clear_slot_logs();
       do_disarm();
       session_test  = 1'b0;
       single_shot_i = 1'b0;
       settle(20);
-      expect_that(all_logged(slot_enable_log, '0, 1) && all_logged(slot_restart_log, '0),
+      expect_that(all_logged(slot_enable_log, '0, 1),
                   "session end: every slot idle from the clock after the DISARM");
+      restart_at  = first_restart();
+      restarts_ok = restart_at > 1 && slot_restart_log[restart_at] == '1;
+      for (int s = 0; s < NUM_SLOTS; s++) restarts_ok &= restarts_of(s) == 1;
+      expect_that(restarts_ok, "session end: every slot restarts once at the next epoch");
       expect_that(slot_run_o == '0, "session end: no slot in RUN");
 
-      // The next commit wakes the slots by their activity
+      // The next commit restarts every slot and wakes them by their activity
       clear_slot_logs();
       do_commit(cfg);
       settle(20);
-      ok = restarts_of(0) == 1;
-      for (int s = 1; s < NUM_SLOTS; s++) ok &= restarts_of(s) == 0;
+      ok = 1;
+      for (int s = 0; s < NUM_SLOTS; s++) ok &= restarts_of(s) == 1;
       expect_that(ok && slot_enable_o == first && slot_run_o == first,
                   "after the session: the commit runs the active slot only");
 
