@@ -443,9 +443,10 @@ package seq_tb_pkg;
       TEST
     } state_t;
 
-    state_t state[NSL];
+    state_t state[NSL];  // state of the last word at the bitrec input
     bit waiting[NSL];  // the next word of the current epoch restarts the slot
     bit active[NSL];
+    bit word_run[NSL];  // the last valid word was in RUN
     bit run_history[$];  // run bits of earlier clocks, newest last, NSL per clock
     bit enable[NSL];
     bit restart[NSL];
@@ -462,6 +463,7 @@ package seq_tb_pkg;
         state[s] = IDLE;
         waiting[s] = 0;
         active[s] = 0;
+        word_run[s] = 0;
         enable[s] = 0;
         restart[s] = 0;
         run[s] = 0;
@@ -474,10 +476,12 @@ package seq_tb_pkg;
 
     // Outputs of this clock from the word at the bitrec input, then the commit of this clock.
     // Every slot, active or not, restarts at the first word of the epoch that a commit opens.
-    // During a self-test session the restart goes to TEST. The end of a session (a DISARM
-    // while it runs, taken in the clock after its write, or the session flag falling) idles
-    // every slot at once, and every slot restarts, still idle, at the next word of the
-    // current epoch.
+    // An active slot is in RESYNC for that word and in RUN from the next valid word on, and a
+    // bubble is no word, so it changes no state. During a self-test session the restart goes to
+    // TEST. The end of a session (a DISARM while it runs, taken in the clock after its write,
+    // or the session flag falling) idles every slot at once, and every slot restarts, still
+    // idle, at the next word of the current epoch. The run output of a clock is the RUN state
+    // of the last valid word that had reached the bitrec input RunLag clocks before.
     function void step(bit commit, bit new_active[NSL], bit line_valid, bit line_current,
                        bit test = 0, bit disarm = 0);
       bit session_end;
@@ -490,23 +494,27 @@ package seq_tb_pkg;
       repeat (NSL) void'(run_history.pop_front());
       for (int s = 0; s < NSL; s++) begin
         restart[s] = 0;
-        if (waiting[s] && line_valid && line_current) begin
-          waiting[s] = 0;
-          restart[s] = 1;
-          if (test) state[s] = TEST;
-          else if (active[s]) state[s] = RESYNC;
-          else state[s] = IDLE;
-        end else if (state[s] == RESYNC) begin
-          state[s] = RUN;
+        if (line_valid) begin
+          if (waiting[s] && line_current) begin
+            waiting[s] = 0;
+            restart[s] = 1;
+            if (test) state[s] = TEST;
+            else if (active[s]) state[s] = RESYNC;
+            else state[s] = IDLE;
+          end else if (state[s] == RESYNC) begin
+            state[s] = RUN;
+          end
+          word_run[s] = state[s] == RUN;
         end
         if (session_end) begin
           waiting[s] = 1;
           active[s] = 0;
           restart[s] = 0;
           state[s] = IDLE;
+          word_run[s] = 0;
         end
         enable[s] = state[s] != IDLE;
-        run_history.push_back(state[s] == RUN);
+        run_history.push_back(word_run[s]);
         if (commit) begin
           waiting[s] = 1;
           active[s]  = new_active[s];

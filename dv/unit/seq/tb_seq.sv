@@ -161,11 +161,13 @@ module tb_seq;
     bit [EpochW-1:0] line_old_epoch;
     int line_lag;  // clocks until the line tags carry the new epoch
     int unsigned line_bubble_pct;
+    bit line_plan[$];  // valid bits of the next line tags, ahead of the random draw
     int slot_errors;
     int slot_restarts_seen;
     bit [NUM_SLOTS-1:0] slot_restart_log[$];  // per clock, for directed checks
     bit [NUM_SLOTS-1:0] slot_enable_log[$];
     bit [NUM_SLOTS-1:0] slot_run_log[$];
+    bit line_valid_log[$];
 
     function bit slot_active(int s, slot_cfg_t [NUM_SLOTS-1:0] slots,
                              cond_cfg_t [NUM_CONDITIONS-1:0] conds);
@@ -180,7 +182,8 @@ module tb_seq;
     task slot_clock(bit commit_taken);
       bit new_active[NUM_SLOTS];
       bit [NUM_SLOTS-1:0] want_enable, want_restart, want_run;
-      line_tag_i.valid = $urandom_range(0, 99) >= line_bubble_pct;
+      if (line_plan.size() > 0) line_tag_i.valid = line_plan.pop_front();
+      else line_tag_i.valid = $urandom_range(0, 99) >= line_bubble_pct;
       if (line_lag > 0) begin
         line_tag_i.epoch = line_old_epoch;
         line_lag--;
@@ -208,6 +211,7 @@ module tb_seq;
       slot_restart_log.push_back(slot_restart_o);
       slot_enable_log.push_back(slot_enable_o);
       slot_run_log.push_back(slot_run_o);
+      line_valid_log.push_back(line_tag_i.valid);
     endtask
 
     function void load_cfg(cfg_t cfg);
@@ -755,6 +759,7 @@ module tb_seq;
       slot_restart_log.delete();
       slot_enable_log.delete();
       slot_run_log.delete();
+      line_valid_log.delete();
     endfunction
 
     function int restarts_of(int s);
@@ -771,9 +776,12 @@ module tb_seq;
       return -1;
     endfunction
 
+    // Logged words whose result left with slot s out of RUN
     function int run_gaps_of(int s);
       int count = 0;
-      foreach (slot_run_log[i]) count += int'(!slot_run_log[i][s]);
+      for (int k = slot_model_t::RunLag; k < slot_run_log.size(); k++) begin
+        count += int'(!slot_run_log[k][s] && line_valid_log[k-slot_model_t::RunLag]);
+      end
       return count;
     endfunction
 
@@ -828,6 +836,40 @@ module tb_seq;
       expect_that(restarts_of(0) + restarts_of(1) == 0 && run_gaps_of(1
                   ) == 0 && slot_enable_o == second, "slots: DISARM changes nothing");
       line_bubble_pct = 20;
+    endtask
+
+    // The RESYNC word of a commit reaches the bitrec input alone, its successor after a stall
+    // of 1 to 12 clocks. The RUN bits must stay low until the successor's result is at the
+    // outputs, RunLag clocks after the successor is on the bitrec input.
+    task directed_run_bubbles();
+      cfg_t cfg;
+      int   restart_at;
+      int   lag;
+      bit   ok;
+      cfg = new();
+      cfg.clear();
+      lag = slot_model_t::RunLag;
+      plan_slots('1);
+      do_commit(cfg);
+      settle(20);
+      for (int gap = 1; gap <= 12; gap++) begin
+        // The commit clock and the old-epoch tags go by as bubbles
+        line_plan.delete();
+        repeat (7) line_plan.push_back(1'b0);
+        line_plan.push_back(1'b1);
+        repeat (gap) line_plan.push_back(1'b0);
+        repeat (lag + 4) line_plan.push_back(1'b1);
+        do_commit(cfg);
+        clear_slot_logs();
+        settle(line_plan.size());
+        restart_at = first_restart();
+        ok = restart_at >= 0 && slot_restart_log[restart_at] == '1;
+        for (int k = restart_at + lag; ok && k <= restart_at + gap + lag; k++) begin
+          ok &= slot_run_log[k] == '0;
+        end
+        ok &= slot_run_log[restart_at+gap+1+lag] == '1;
+        expect_that(ok, $sformatf("run bits: low through a %0d-clock stall after RESYNC", gap));
+      end
     endtask
 
     // SELF-TEST SESSION CASES
@@ -1111,6 +1153,7 @@ module tb_seq;
       directed_passed_timeout();
       directed_foreign_timer();
       directed_slots();
+      directed_run_bubbles();
       directed_session();
       $display("directed cases: %0d failed, %0d mismatches so far", directed_failures, errors);
 
