@@ -26,29 +26,36 @@ module lvt_seq_slot_ctrl
 slot_state_e state_q, state_d;
   logic pending_q, pending_d;  // commit seen, its first word not yet at the bitrec input
   logic active_q, active_d;
+  logic line_current;
   logic restart_word;
 
   // NEXT STATE
   // The state is decided for the word on the bitrec input in the same clock, so the outputs
   // come from the next state and the register holds the state of the word one stage later.
-  assign restart_word = pending_q && line_tag_i.valid && (line_tag_i.epoch == epoch_i);
+  // A bubble or a word of an older epoch keeps the state of the word before it.
+  assign line_current = line_tag_i.valid && (line_tag_i.epoch == epoch_i);
+  assign restart_word = pending_q && line_current;
 
   always_comb begin
     pending_d = pending_q;
     active_d  = active_q;
     state_d   = state_q;
 
-    // A session restarts every slot at each of its commits, whatever the slot's activity.
+    // Every slot restarts at the first word of an epoch, also one that stays or goes idle,
+    // so that no comparator level outlives its epoch.
     if (restart_word) begin
       pending_d = 1'b0;
       if (test_i) state_d = SLOT_TEST;
       else state_d = active_q ? SLOT_RESYNC : SLOT_IDLE;
-    end else if (state_q == SLOT_RESYNC) begin
+    end else if (state_q == SLOT_RESYNC && line_current) begin
       state_d = SLOT_RUN;
     end
 
+    // The end of a session idles the slot at once and restarts it, still idle, at the first
+    // word of the epoch that the session end opens.
     if (stop_i) begin
-      pending_d = 1'b0;
+      pending_d = 1'b1;
+      active_d  = 1'b0;
       state_d   = SLOT_IDLE;
     end
 
@@ -71,9 +78,11 @@ slot_state_e state_q, state_d;
   end
 
   assign enable_o  = state_d != SLOT_IDLE;
-  assign restart_o = restart_word && !stop_i && state_d != SLOT_IDLE;
+  assign restart_o = restart_word && !stop_i;
 
   // RUN STATE FOR SOFTWARE
+  // The state holds through bubbles and words of older epochs, so a plain delay line carries
+  // it to the sequencer output stage.
   logic [RUN_DELAY-1:0] run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,13 +100,17 @@ slot_state_e state_q, state_d;
   `LVT_ASSERT(
       OneLegalState,
       state_q == SLOT_IDLE || state_q == SLOT_RESYNC || state_q == SLOT_RUN || state_q == SLOT_TEST)
-  `LVT_ASSERT(ResyncOneWord, state_q == SLOT_RESYNC |=> state_q != SLOT_RESYNC)
-  `LVT_ASSERT(ResyncThenRun, state_q == SLOT_RESYNC && !restart_word |=> state_q == SLOT_RUN)
-  `LVT_ASSERT(WakeNeedsCommit, state_q == SLOT_IDLE && state_d != SLOT_IDLE |-> pending_q)
-  `LVT_ASSERT(PendingFromCommit, !pending_q && pending_d |-> commit_i)
-  `LVT_ASSERT(RestartOnlyActive, restart_o |-> active_q || test_i)
+  `LVT_ASSERT(HoldOnBubbleOrOldWord, !line_current && !stop_i |-> state_d == state_q)
+  `LVT_ASSERT(
+      ResyncThenRun,
+      state_q == SLOT_RESYNC && line_current && !restart_word && !stop_i |=> state_q == SLOT_RUN)
+  `LVT_ASSERT(RunOnlyAfterResync,
+              state_d == SLOT_RUN && state_q != SLOT_RUN |-> state_q == SLOT_RESYNC)
+  `LVT_ASSERT(WakeNeedsRestart, state_q == SLOT_IDLE && state_d != SLOT_IDLE |-> restart_o)
+  `LVT_ASSERT(PendingFromCommitOrStop, !pending_q && pending_d |-> commit_i || stop_i)
+  `LVT_ASSERT(RestartOnCurrentWord, restart_o |-> line_current)
+  `LVT_ASSERT(IdleRestartInactive, restart_o && state_d == SLOT_IDLE |-> !active_q && !test_i)
   `LVT_ASSERT(TestOnlyInSession, state_d == SLOT_TEST |-> test_i)
-  `LVT_ASSERT(RestartIsResyncOrTest, restart_o |-> state_d == SLOT_RESYNC || state_d == SLOT_TEST)
   `LVT_ASSERT(IdleAfterSession, stop_i |=> state_q == SLOT_IDLE)
 
 endmodule

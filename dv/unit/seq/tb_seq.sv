@@ -131,6 +131,7 @@ module tb_seq;
     model_t model;
     cfg_t pending_cfg;
     bit commit_prev;
+    bit session_end_prev;  // DISARM during a session, which also opens an epoch
     word_t prev_word;
     bit [EpochW-1:0] epoch;
     int stale_left;  // words still tagged with the old epoch after a commit
@@ -160,11 +161,13 @@ module tb_seq;
     bit [EpochW-1:0] line_old_epoch;
     int line_lag;  // clocks until the line tags carry the new epoch
     int unsigned line_bubble_pct;
+    bit line_plan[$];  // valid bits of the next line tags, ahead of the random draw
     int slot_errors;
     int slot_restarts_seen;
     bit [NUM_SLOTS-1:0] slot_restart_log[$];  // per clock, for directed checks
     bit [NUM_SLOTS-1:0] slot_enable_log[$];
     bit [NUM_SLOTS-1:0] slot_run_log[$];
+    bit line_valid_log[$];
 
     function bit slot_active(int s, slot_cfg_t [NUM_SLOTS-1:0] slots,
                              cond_cfg_t [NUM_CONDITIONS-1:0] conds);
@@ -179,7 +182,8 @@ module tb_seq;
     task slot_clock(bit commit_taken);
       bit new_active[NUM_SLOTS];
       bit [NUM_SLOTS-1:0] want_enable, want_restart, want_run;
-      line_tag_i.valid = $urandom_range(0, 99) >= line_bubble_pct;
+      if (line_plan.size() > 0) line_tag_i.valid = line_plan.pop_front();
+      else line_tag_i.valid = $urandom_range(0, 99) >= line_bubble_pct;
       if (line_lag > 0) begin
         line_tag_i.epoch = line_old_epoch;
         line_lag--;
@@ -207,6 +211,7 @@ module tb_seq;
       slot_restart_log.push_back(slot_restart_o);
       slot_enable_log.push_back(slot_enable_o);
       slot_run_log.push_back(slot_run_o);
+      line_valid_log.push_back(line_tag_i.valid);
     endtask
 
     function void load_cfg(cfg_t cfg);
@@ -289,12 +294,18 @@ module tb_seq;
         line_lag = $urandom_range(2, 5);
         epoch = epoch + 1'b1;
         epoch_i = epoch;
+      end else if (session_end_prev) begin
+        line_old_epoch = epoch;
+        line_lag = $urandom_range(2, 5);
+        epoch = epoch + 1'b1;
+        epoch_i = epoch;
       end
       commit_i = commit;
       disarm_i = disarm;
       test_i   = session_test;
       slot_clock(commit_prev);
       commit_prev = commit && !disarm;
+      session_end_prev = disarm && session_test;
       if (commit && !disarm) begin
         pending_cfg = next_cfg;
         pending_slot_cfg = plan_slot_cfg;
@@ -354,6 +365,7 @@ module tb_seq;
       have_expected = 0;
       prev_word = null;
       commit_prev = 0;
+      session_end_prev = 0;
       stale_left = 0;
       model.reset();
       slot_ref.reset();
@@ -747,6 +759,7 @@ module tb_seq;
       slot_restart_log.delete();
       slot_enable_log.delete();
       slot_run_log.delete();
+      line_valid_log.delete();
     endfunction
 
     function int restarts_of(int s);
@@ -755,15 +768,28 @@ module tb_seq;
       return count;
     endfunction
 
+    // Index of the first logged clock with a restart, or -1
+    function int first_restart();
+      foreach (slot_restart_log[i]) begin
+        if (slot_restart_log[i] != '0) return i;
+      end
+      return -1;
+    endfunction
+
+    // Logged words whose result left with slot s out of RUN
     function int run_gaps_of(int s);
       int count = 0;
-      foreach (slot_run_log[i]) count += int'(!slot_run_log[i][s]);
+      for (int k = slot_model_t::RunLag; k < slot_run_log.size(); k++) begin
+        count += int'(!slot_run_log[k][s] && line_valid_log[k-slot_model_t::RunLag]);
+      end
       return count;
     endfunction
 
     task directed_slots();
       cfg_t cfg;
       bit [NUM_SLOTS-1:0] first, second;
+      int restart_at;
+      bit every_once;
       if (NUM_SLOTS < 2) return;
       cfg = new();
       cfg.clear();
@@ -776,21 +802,31 @@ module tb_seq;
       settle(20);
       expect_that(slot_enable_o == first && slot_run_o == first, "slots: first commit runs slot 0");
 
-      // Commit while armed: slot 1 wakes from idle and slot 0 goes to idle
+      // Commit while armed: slot 1 wakes from idle and slot 0 goes to idle. Both restart at
+      // the same word, slot 0 with its enable low, and so does every slot that stays idle.
       plan_slots(second);
       clear_slot_logs();
       do_commit(cfg);
       settle(20);
-      expect_that(restarts_of(1) == 1 && restarts_of(0) == 0, "slots: wake restarts slot 1 once");
+      restart_at = first_restart();
+      expect_that(restarts_of(1) == 1, "slots: wake restarts slot 1 once");
+      expect_that(restarts_of(0) == 1, "slots: slot 0 restarts once as it goes idle");
+      expect_that(
+          restart_at >= 0 && slot_restart_log[restart_at] == '1
+                  && slot_enable_log[restart_at] == second,
+          "slots: every slot restarts at the first word of the epoch");
       expect_that(slot_enable_o == second && slot_run_o == second,
                   "slots: slot 1 runs, slot 0 idles");
       expect_that(slot_enable_log[$] == second, "slots: enables follow the commit");
 
-      // Commit with no change: the running slot restarts and misses RUN for one word
+      // Commit with no change: the running slot restarts and misses RUN for one word, and the
+      // idle slots restart with it
       clear_slot_logs();
       do_commit(cfg);
       settle(20);
-      expect_that(restarts_of(1) == 1 && restarts_of(0) == 0, "slots: unchanged commit restarts");
+      every_once = 1;
+      for (int s = 0; s < NUM_SLOTS; s++) every_once &= restarts_of(s) == 1;
+      expect_that(every_once, "slots: unchanged commit restarts every slot once");
       expect_that(run_gaps_of(1) == 1 && slot_run_o == second, "slots: one word out of RUN");
 
       // DISARM leaves the slots alone
@@ -800,6 +836,78 @@ module tb_seq;
       expect_that(restarts_of(0) + restarts_of(1) == 0 && run_gaps_of(1
                   ) == 0 && slot_enable_o == second, "slots: DISARM changes nothing");
       line_bubble_pct = 20;
+    endtask
+
+    // The RESYNC word of a commit reaches the bitrec input alone, its successor after a stall
+    // of 1 to 12 clocks. The RUN bits must stay low until the successor's result is at the
+    // outputs, RunLag clocks after the successor is on the bitrec input.
+    task directed_run_bubbles();
+      cfg_t cfg;
+      int   restart_at;
+      int   lag;
+      bit   ok;
+      cfg = new();
+      cfg.clear();
+      lag = slot_model_t::RunLag;
+      plan_slots('1);
+      do_commit(cfg);
+      settle(20);
+      for (int gap = 1; gap <= 12; gap++) begin
+        // The commit clock and the old-epoch tags go by as bubbles
+        line_plan.delete();
+        repeat (7) line_plan.push_back(1'b0);
+        line_plan.push_back(1'b1);
+        repeat (gap) line_plan.push_back(1'b0);
+        repeat (lag + 4) line_plan.push_back(1'b1);
+        do_commit(cfg);
+        clear_slot_logs();
+        settle(line_plan.size());
+        restart_at = first_restart();
+        ok = restart_at >= 0 && slot_restart_log[restart_at] == '1;
+        for (int k = restart_at + lag; ok && k <= restart_at + gap + lag; k++) begin
+          ok &= slot_run_log[k] == '0;
+        end
+        ok &= slot_run_log[restart_at+gap+1+lag] == '1;
+        expect_that(ok, $sformatf("run bits: low through a %0d-clock stall after RESYNC", gap));
+      end
+    endtask
+
+    // A second commit follows the RESYNC word of the first, and words of the first epoch still
+    // reach the bitrec input after it. The slots keep RESYNC through them, so the RUN bits stay
+    // low until the word after the second RESYNC word.
+    task directed_run_old_words();
+      cfg_t cfg;
+      int   first_at;
+      int   second_at;
+      int   lag;
+      bit   ok;
+      cfg = new();
+      cfg.clear();
+      lag = slot_model_t::RunLag;
+      plan_slots('1);
+      do_commit(cfg);
+      settle(20);
+      line_plan.delete();
+      repeat (7) line_plan.push_back(1'b0);
+      line_plan.push_back(1'b1);
+      line_plan.push_back(1'b0);
+      repeat (lag + 12) line_plan.push_back(1'b1);
+      do_commit(cfg);
+      clear_slot_logs();
+      settle(7);
+      do_commit(cfg);
+      settle(lag + 12);
+      first_at  = first_restart();
+      second_at = -1;
+      for (int i = first_at + 1; first_at >= 0 && i < slot_restart_log.size(); i++) begin
+        if (second_at < 0 && slot_restart_log[i] != '0) second_at = i;
+      end
+      ok = first_at >= 0 && second_at >= first_at + 4 && slot_restart_log[second_at] == '1;
+      for (int k = first_at + lag; ok && k <= second_at + lag; k++) begin
+        ok &= slot_run_log[k] == '0;
+      end
+      ok = ok && slot_run_log[second_at+1+lag] == '1;
+      expect_that(ok, "run bits: low through old-epoch words after a second commit");
     endtask
 
     // SELF-TEST SESSION CASES
@@ -829,6 +937,7 @@ module tb_seq;
       bit restarts_ok;
       bit ok;
       int overruns_before;
+      int restart_at;
       first = NUM_SLOTS'(1);
       every = '1;
       line_bubble_pct = 30;
@@ -900,22 +1009,27 @@ module tb_seq;
       expect_that(all_logged(slot_enable_log, every),
                   "session: slots stay enabled across a commit");
 
-      // End of the session: DISARM while the session runs, then the flag falls
+      // End of the session: DISARM while the session runs, then the flag falls. The DISARM
+      // opens an epoch, whose first word restarts every slot without waking it.
       clear_slot_logs();
       do_disarm();
       session_test  = 1'b0;
       single_shot_i = 1'b0;
       settle(20);
-      expect_that(all_logged(slot_enable_log, '0, 1) && all_logged(slot_restart_log, '0),
+      expect_that(all_logged(slot_enable_log, '0, 1),
                   "session end: every slot idle from the clock after the DISARM");
+      restart_at  = first_restart();
+      restarts_ok = restart_at > 1 && slot_restart_log[restart_at] == '1;
+      for (int s = 0; s < NUM_SLOTS; s++) restarts_ok &= restarts_of(s) == 1;
+      expect_that(restarts_ok, "session end: every slot restarts once at the next epoch");
       expect_that(slot_run_o == '0, "session end: no slot in RUN");
 
-      // The next commit wakes the slots by their activity
+      // The next commit restarts every slot and wakes them by their activity
       clear_slot_logs();
       do_commit(cfg);
       settle(20);
-      ok = restarts_of(0) == 1;
-      for (int s = 1; s < NUM_SLOTS; s++) ok &= restarts_of(s) == 0;
+      ok = 1;
+      for (int s = 0; s < NUM_SLOTS; s++) ok &= restarts_of(s) == 1;
       expect_that(ok && slot_enable_o == first && slot_run_o == first,
                   "after the session: the commit runs the active slot only");
 
@@ -1077,6 +1191,8 @@ module tb_seq;
       directed_passed_timeout();
       directed_foreign_timer();
       directed_slots();
+      directed_run_bubbles();
+      directed_run_old_words();
       directed_session();
       $display("directed cases: %0d failed, %0d mismatches so far", directed_failures, errors);
 
