@@ -659,9 +659,11 @@ commits nothing. The controllers follow these rules:
 - After a commit, a controller waits for the first accepted word of the new
   epoch on the bitrec input. Every slot restarts at that word, whether or not
   its configuration changed. An active slot is in RESYNC for exactly that word
-  and in RUN from the next word on. An inactive slot enters IDLE at that word.
+  and in RUN from the next accepted word of the epoch on. An inactive slot
+  enters IDLE at that word, and its comparators are cleared there as well.
 - Until that word arrives, the slot keeps its previous state. The words in
-  between belong to the old epoch, and the sequencer drops them.
+  between belong to the old epoch, and the sequencer drops them. Bubbles and
+  words of an older epoch never change a slot's state.
 - A slot leaves IDLE only through the RESYNC word of a commit.
 - Reset puts every slot in IDLE with no commit waiting.
 
@@ -676,8 +678,9 @@ Signal                 Cycle  Meaning
 ``line_tag_i``         4      tag of the word on the bitrec input (from
                               ``lvt_front``)
 ``slot_enable_o[s]``   4      slot ``s`` is not IDLE for that word
-``slot_restart_o[s]``  4      slot ``s`` is in RESYNC for that word, one clock
-                              per commit
+``slot_restart_o[s]``  4      slot ``s`` restarts at that word, the first of an
+                              epoch, one clock per commit or session end and
+                              whatever state the slot enters
 ``slot_run_o[s]``      11     slot ``s`` was in RUN for the last valid word
                               whose result ``lvt_seq`` holds, so it changes only
                               when the result of a valid word is loaded (that
@@ -689,6 +692,8 @@ Signal                 Cycle  Meaning
 APB input reaches them in the clock of a write. The end of a self-test session
 (``bist_end``, the session's last clock) sends every slot to IDLE from the
 clock after ``bist_end``, which is also the clock in which ``test_i`` falls.
+Every slot then restarts, still IDLE, at the first accepted word of the
+current epoch, so no comparator level of the session reaches the next epoch.
 Software reads the RUN state of every slot in ``STATUS``.
 
 Commit, arm and flush
