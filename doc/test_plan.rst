@@ -111,15 +111,16 @@ Every record is checked for its clock, timestamp, state, source and field.
 A record is due 11 clocks after the accept clock of the word that follows the
 deciding word. Records due after a commit or DISARM clock are dropped.
 
-Every STATUS read is compared in full. The arm state and sequencer state are
-those of the model after the last word whose sequencer result is in the
-output stage, which is 10 clocks after the accept clock of the following
-word, or the state set by a commit or DISARM from the clock after it. The
-slot run bits are the model's slot controller states for that same word, so
-a commit shows in them only when its RESYNC word reaches the output stage.
-They are compared only in runs with ``+RUN_BITS``, which the default list
-gives ``commit_armed``, ``reset_traffic``, ``slot_wake`` and ``slot_sleep``.
-A STATUS read follows every ARM write.
+Every STATUS read outside a self-test session is compared in all 32 bits,
+in every run. The arm state and sequencer state are those of the model after
+the last word whose sequencer result is in the output stage, which is 10
+clocks after the accept clock of the following word, or the state set by a
+commit or DISARM from the clock after it. The slot run bits are the model's
+slot controller states for that same word, so a commit shows in them only
+when its RESYNC word reaches the output stage. After a self-test session
+every slot is IDLE until the next commit, so the run bits read 0 until the
+word after that commit's RESYNC word reaches the output stage. A STATUS read
+follows every ARM write.
 
 Configurations are drawn by one ``randomize()`` call each, with weighted
 constraints over the whole specified range: every comparator kind, field

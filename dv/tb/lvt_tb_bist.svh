@@ -299,10 +299,7 @@
       status_noted = 0;
       sessions++;
 
-      // the session's commit drops every word in flight
-      scoreboard.model.self_test_start();
-      scoreboard.flush(req.clock);
-      scoreboard.status_restart(req.clock);
+      scoreboard.self_test_start(req.clock);
 
       if (session_tree) bist.tree_session(session_seed, session_length);
       else bist.slot_session(scoreboard.model.cfg, session_seed, session_length);

@@ -2378,6 +2378,7 @@ package lvt_tb_pkg;
     // STATUS as a read sees it
     status_entry_t status_queue[$];
     status_entry_t status_now;
+    longint unsigned idle_words;  // words accepted before the last self-test START
     longint unsigned status_reads;
     longint unsigned status_lagging;  // reads while the output stage trails the model
 
@@ -2409,6 +2410,7 @@ package lvt_tb_pkg;
       flushed = 0;
       status_queue.delete();
       status_now = '{from : 0, arm: ARM_DISARMED, state: 0};
+      idle_words = 0;
     endfunction
 
     function string show(lvt_exp_record_t record);
@@ -2492,11 +2494,15 @@ package lvt_tb_pkg;
     // The RUN bits belong to the word whose result the sequencer holds, so a
     // commit shows in them only once its RESYNC word has reached that stage.
     // Word W is held from StatusDelay clocks after word W + 1 is accepted.
+    // A self-test session leaves every slot IDLE, so no word accepted before
+    // its START shows a slot in RUN afterwards.
     function bit [MaxSlots-1:0] run_status(longint unsigned clock);
       for (longint unsigned next = words; next > 1; next--) begin
         if (words - next >= AcceptRing / 2) break;
-        if (accept_clock[(next-1)%AcceptRing] + StatusDelay <= clock)
+        if (accept_clock[(next-1)%AcceptRing] + StatusDelay <= clock) begin
+          if (next - 2 < idle_words) return '0;
           return model.slot_run_for(next - 2);
+        end
       end
       return '0;
     endfunction
@@ -2583,6 +2589,14 @@ package lvt_tb_pkg;
       flush(clock);
       status_restart(clock);
       collect();
+    endfunction
+
+    // START in clock w: the session's commit drops every word in flight
+    function void self_test_start(longint unsigned clock);
+      model.self_test_start();
+      flush(clock);
+      status_restart(clock);
+      idle_words = words;
     endfunction
 
     function void check_clock(longint unsigned clock, bit trigger, record_t record);
@@ -2851,17 +2865,14 @@ package lvt_tb_pkg;
       end
     endfunction
 
-    // The slot run bits are compared only with +RUN_BITS
     function void check_status(lvt_apb_req req);
       bit [31:0] expected;
-      bit [31:0] compared;
       expected = scoreboard.expected_status(req.clock);
-      compared = $test$plusargs("RUN_BITS") ? 32'hFFFF_FFFF : 32'hFFFF_F0FF;
       scoreboard.status_reads++;
       if (expected[1:0] != scoreboard.model.arm_state() ||
           expected[6:4] != scoreboard.model.seq_state())
         scoreboard.status_lagging++;
-      if ((req.rdata & compared) != (expected & compared)) begin
+      if (req.rdata != expected) begin
         error($sformatf(
               "STATUS 0x%08h in clock %0d, expected 0x%08h (arm state, state, slots in RUN)",
               req.rdata,
