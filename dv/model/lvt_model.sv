@@ -25,6 +25,7 @@ class lvt_model;
 
   // slot controllers, RUN bits of the last processed word and where they changed
   bit [MaxSlots-1:0] run_bits;
+  bit [MaxSlots-1:0] restart_run;  // slots that the last restart left in RUN
   longint unsigned run_change_word[$];
   bit [MaxSlots-1:0] run_change_bits[$];
 
@@ -49,6 +50,7 @@ class lvt_model;
     epoch = 0;
     slot_epoch = 0;
     run_bits = '0;
+    restart_run = '0;
     commit_refused = 0;
     error_addr = '0;
   endfunction
@@ -100,6 +102,7 @@ class lvt_model;
   function void self_test_start();
     epoch++;
     slots_idle = 1;
+    restart_run = '0;
     sequencer.disarm();
   endfunction
 
@@ -146,8 +149,13 @@ class lvt_model;
     front.filter(word, next_word, cfg, filtered, previous);
 
     // Words of an older epoch only feed the filter and line history, and the
-    // slot controllers keep their state through them.
-    if (word_epoch != epoch) return;
+    // slot controllers keep their state through them. A slot that the last
+    // restart made active is in RUN for them, even straight after its RESYNC
+    // word, because the controller has left RESYNC by then.
+    if (word_epoch != epoch) begin
+      note_run(index, restart_run);
+      return;
+    end
     if (slots_idle) begin
       note_run(index, '0);
       return;
@@ -156,6 +164,7 @@ class lvt_model;
       foreach (slots[s]) slots[s].restart();
       foreach (qualifiers[q]) qualifiers[q].restart();
       slot_epoch = epoch;
+      restart_run = active_slots();
       note_run(index, '0);
     end else begin
       note_run(index, active_slots());

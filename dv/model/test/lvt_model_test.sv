@@ -2295,7 +2295,9 @@ module lvt_model_test;
     // of the old epoch, word 3 is the RESYNC word and word 4 the first in RUN.
     // A refused commit changes nothing. A second commit with the same set
     // restarts slot 0 (RESYNC at word 8), and a third one that moves the
-    // comparator to slot 1 runs slot 1 alone from word 12.
+    // comparator to slot 1 runs slot 1 alone from word 12. Two more commits
+    // make word 16 a RESYNC word and word 17, the next one, a word of the
+    // old epoch, which finds slot 1 in RUN.
     task automatic slot_run_bits();
       string name = "slot run bits";
       lvt_model model = new(large_build);
@@ -2311,7 +2313,7 @@ module lvt_model_test;
       push_words(model, 0, 3, 16);
       check($sformatf("%s: idle after reset", name), model.slot_run() == 0);
       commit_ok(name, model);
-      for (int unsigned w = 3; w < 16; w++) begin
+      for (int unsigned w = 3; w < 20; w++) begin
         if (w == 6) begin
           regs[RegSlotPeriod] = 4;
           check($sformatf("%s: refused commit", name), !model.commit(regs, err_addr));
@@ -2324,10 +2326,14 @@ module lvt_model_test;
           regs[RegCondSlots] = 32'h100;
           commit_ok(name, model);
         end
+        if (w == 16 || w == 18) commit_ok(name, model);
         push_words(model, w, 1, 16);
         seen[w-1] = model.slot_run();
       end
-      expected = '{2: 0, 3: 0, 4: 1, 5: 1, 6: 1, 7: 1, 8: 0, 9: 1, 10: 1, 11: 1, 12: 0, 13: 2, 14: 2};
+      expected = '{
+          2: 0, 3: 0, 4: 1, 5: 1, 6: 1, 7: 1, 8: 0, 9: 1, 10: 1, 11: 1, 12: 0, 13: 2, 14: 2, 15: 2,
+          16: 0, 17: 2, 18: 0
+      };
       foreach (expected[w]) begin
         check($sformatf("%s: word %0d run 0x%0h (got 0x%0h)", name, w, expected[w], seen[w]),
               seen[w] == expected[w]);
