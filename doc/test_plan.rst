@@ -171,6 +171,10 @@ slot_sleep             a commit while armed sends a running slot idle in the mid
                        and the idle slot gives no record
 status_poll            back-to-back STATUS reads through triggers, holdoffs and re-arms, some of
                        them while the output stage trails the model
+run_stall              every slot active and armed, the RESYNC word and the next one accepted
+                       in the two clocks after an ARM, then 1 to 12 bubbles with STATUS read
+                       every other clock: the run bits must read 0 until the word after the
+                       RESYNC word is held, 10 clocks after the word that follows the bubbles
 can_random             5,000 CAN 2.0A/B frames with stuff, CRC, form and ACK errors, overload
                        flags, SOF in the second (lost to the idle threshold) or third
                        intermission bit, ±3% mismatch and jitter, about one configuration in

@@ -2507,6 +2507,16 @@ package lvt_tb_pkg;
       return '0;
     endfunction
 
+    // Accept clocks of the first words after the last flush
+    function string epoch_story();
+      string text;
+      if (!flushed || words <= flush_words || words - flush_words >= AcceptRing) return "";
+      text = $sformatf(", words after the write in clock %0d accepted in clocks", flush_clock);
+      for (longint unsigned index = flush_words; index < words && index < flush_words + 4; index++)
+        text = {text, $sformatf(" %0d", accept_clock[index%AcceptRing])};
+      return text;
+    endfunction
+
     function string class_of(bit [2:0] source);
       if (source >= SrcTimer0) return "timer";
       if (source >= SrcQual0) return "qualifier";
@@ -2874,10 +2884,11 @@ package lvt_tb_pkg;
         scoreboard.status_lagging++;
       if (req.rdata != expected) begin
         error($sformatf(
-              "STATUS 0x%08h in clock %0d, expected 0x%08h (arm state, state, slots in RUN)",
+              "STATUS 0x%08h in clock %0d, expected 0x%08h (arm state, state, slots in RUN)%s",
               req.rdata,
               req.clock,
-              expected
+              expected,
+              scoreboard.epoch_story()
               ));
       end
     endfunction

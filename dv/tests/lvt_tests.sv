@@ -1038,6 +1038,104 @@ package lvt_tests_pkg;
         env.error("no STATUS read fell where the output stage trails the model");
     endtask
 
+    // RUN BITS THROUGH A STALL
+    // Every slot is active on a quiet UART line. An ARM is followed by the
+    // RESYNC word X and X+1 in the next two clocks, then a stall, and STATUS
+    // is read every other clock. X+1 is the first word in RUN, and its result
+    // is held only 10 clocks after the word that follows the stall.
+    function lvt_config every_slot_active();
+      lvt_config configuration;
+      configuration = new_config(PROTO_UART, 0);
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        configuration.slots[s].proto = PROTO_UART;
+        configuration.slots[s].traffic_roll = 0;
+      end
+      configuration.finish();
+      for (int unsigned k = 0; k < build.num_conditions; k++) configuration.cond[k] = '0;
+      configuration.cond[0].enable = 1;
+      for (int unsigned s = 0; s < build.num_slots; s++) begin
+        configuration.cmp[s][0] = '0;
+        configuration.cmp[s][0].enable = 1;
+        configuration.cmp[s][0].kind = CMP_MASK_EQ;
+        configuration.cmp[s][0].field = UART_DATA;
+        configuration.cmp[s][0].occ_any = 1;
+        configuration.cond[0].slot_mask[s] = 1;
+        configuration.cond[0].cmp_mask[s] = 4'b0001;
+      end
+      for (int unsigned st = 0; st < build.num_states; st++) begin
+        for (int unsigned b = 0; b < NumBranches; b++) begin
+          configuration.branch[st][b] = configuration.idle_branch();
+        end
+      end
+      configuration.bubble_percent = 0;
+      return configuration;
+    endfunction
+
+    task run_stall();
+      lvt_config configuration;
+      lvt_apb_req commit;
+      lvt_apb_req reads[$];
+      bit [MaxSlots-1:0] active;
+      bit [MaxSlots-1:0] expected;
+      longint unsigned first;
+      longint unsigned resync_end;  // first clock that holds the result of X+1
+      int unsigned hits[13];
+      int unsigned count;
+
+      configuration = every_slot_active();
+      arm_config(configuration);
+      active = env.scoreboard.model.active_slots();
+      if (active != MaxSlots'((1 << build.num_slots) - 1))
+        env.error($sformatf("slots active 0x%0h, expected every slot", active));
+      env.apb.idle_percent = 0;
+
+      for (int unsigned stall = 1; stall <= 12; stall++) begin
+        for (int unsigned parity = 0; parity < 2; parity++) begin
+          env.run_clocks(pick(24, 40));
+          commit = env.post(1, AddrCtrl, CtrlArm, 4'hF);
+          while (!commit.done) env.tick();
+          first = env.scoreboard.flush_words;
+          if (parity == 1) env.tick();
+          reads.delete();
+          count = (stall + 24) / 2;
+          repeat (count) reads.push_back(env.post(0, AddrStatus, 0, 0));
+
+          while (env.scoreboard.words < first + 2) env.tick();
+          env.driver.bubbles_pending = stall;
+          if (env.scoreboard.accept_clock[first%AcceptRing] != commit.clock + 1 ||
+              env.scoreboard.accept_clock[(first+1)%AcceptRing] != commit.clock + 2) begin
+            env.error($sformatf("stall %0d: X and X+1 accepted in clocks %0d and %0d, ARM in clock %0d",
+                                stall, env.scoreboard.accept_clock[first%AcceptRing],
+                                env.scoreboard.accept_clock[(first+1)%AcceptRing], commit.clock));
+          end
+          env.wait_apb();
+          while (env.scoreboard.words < first + 3) env.tick();
+          resync_end = env.scoreboard.accept_clock[(first+2)%AcceptRing] + StatusDelay;
+
+          // Reads from 11 clocks after X+1 until its result is held
+          foreach (reads[i]) begin
+            expected = env.scoreboard.run_status(reads[i].clock);
+            if (reads[i].clock >= commit.clock + 2 + StatusDelay + 1 &&
+                reads[i].clock < resync_end) begin
+              hits[stall]++;
+              if (expected != 0) begin
+                env.error($sformatf("stall %0d: model RUN bits 0x%0h in clock %0d, before X+1 is held in clock %0d",
+                                    stall, expected, reads[i].clock, resync_end));
+              end
+            end
+            if (reads[i].clock >= resync_end && expected != active) begin
+              env.error($sformatf("stall %0d: model RUN bits 0x%0h in clock %0d, X+1 held from clock %0d",
+                                  stall, expected, reads[i].clock, resync_end));
+            end
+          end
+        end
+        if (hits[stall] == 0)
+          env.error($sformatf("stall %0d: no STATUS read before X+1 was held", stall));
+      end
+      $display("run_stall: ARM in clock w, X and X+1 in w + 1 and w + 2, then 1 to 12 bubbles, %0d STATUS reads between w + 13 and the clock that holds X+1",
+               hits.sum());
+    endtask
+
     // DISPATCH
     task run(string name);
       if (lvt_bist_tests::owns(name) || lvt_probe_tests::needs_bist(name) ||
@@ -1067,6 +1165,7 @@ package lvt_tests_pkg;
         "slot_wake": slot_change(1);
         "slot_sleep": slot_change(0);
         "status_poll": status_poll();
+        "run_stall": run_stall();
         default: begin
           lvt_proto_tests proto;
           bit found;
