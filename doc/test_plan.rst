@@ -109,7 +109,10 @@ Top level
 
 Every record is checked for its clock, timestamp, state, source and field.
 A record is due 11 clocks after the accept clock of the word that follows the
-deciding word. Records due after a commit or DISARM clock are dropped.
+deciding word. Records due after a commit or DISARM clock are dropped. The
+model takes a word only in a clock with ``sample_valid_i`` and
+``sample_ready_o`` both high, and ``sample_ready_o`` must stay high outside
+self-test sessions once it has risen after reset.
 
 Every STATUS read outside a self-test session is compared in all 32 bits,
 in every run. The arm state and sequencer state are those of the model after
@@ -567,11 +570,12 @@ the model's signatures at the top level.
 
 The top-level tests run in both builds. Every session is started from
 ``BIST_CTRL`` and polled through ``BIST_STATUS`` until BUSY clears, and every
-signature register is compared with the model. From the clock after the
-START write the testbench drives random valid words on the sample port for
-half the session length and then none. None of them counts as accepted, so
-the timestamps of later records show that the session took no word from the
-port. ``trigger_o`` must stay low and ``record_o`` must keep its value.
+signature register is compared with the model. The sample driver keeps
+offering its next word through the session and holds it until it is
+accepted, so the timestamps of later records show whether the design took a
+word during the session. ``sample_ready_o`` must be low from the clock after
+the START write until the session ends and high from then on,
+``trigger_o`` must stay low and ``record_o`` must keep its value.
 
 ==========  ===========================================================================
 Test        What it checks
@@ -601,6 +605,9 @@ bist_apb    reset values of every self-test register, RW fields with strobes and
             LAST_* and REARM_* unchanged and LAST_* equal to the last record seen, and
             the rest of the stimulus played out disarmed, then a new ARM with records
             checked against the model
+bist_ready  UART or SPI traffic with a word offered in every clock, then SLOT and TREE
+            sessions of 1 to 400 words, each followed by an ARM with the frames still
+            running and every record checked against the model
 bist_reset  ``rst_ni`` asserted inside a SLOT session (``+SESSION=0``) or a TREE session
             (``+SESSION=1``) at three places per run, in an order drawn from the seed:
             in the first 24 clocks, in the middle of the word stream (SLOT) or of the
@@ -626,7 +633,13 @@ Where the specification left a value open when the tests were written, they take
   printed when it differs from the model, and cleared, but not compared.
 - The signature registers of slots that the small build lacks answer
   ``pslverr_o``. The test takes data 0 with or without ``pslverr_o``.
-- ``sample_ready_o`` is not checked during a session.
+- The ports do not show the clock in which a session ends and
+  ``sample_ready_o`` rises again. The testbench takes the end as no earlier
+  than ``BIST_LEN + W`` clocks after the START write (the session's words
+  and the signature shift) and the last BIST_STATUS read with BUSY.
+  ``sample_ready_o`` must be high by the clock after the first BIST_STATUS
+  read without BUSY, and in every clock with ``irq_o`` high from two clocks
+  after the START write on. It must rise once and then stay high.
 - A reset during a session ends it, and every signature register reads 0
   afterwards, as the Reset section says of the whole register file.
 

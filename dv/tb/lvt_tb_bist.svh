@@ -16,8 +16,6 @@
   localparam bit [31:0] IrqSelfTest = 32'h2;
 
   // ENVIRONMENT WITH SELF-TEST SESSIONS
-  // From the START write on, the sample port is driven with words that the
-  // design must ignore, and no accepted word goes to the scoreboard.
   class lvt_bist_env extends lvt_env;
     lvt_model_bist bist;
 
@@ -39,7 +37,9 @@
     longint unsigned start_clock;
     longint unsigned busy_clock;  // last BIST_STATUS read with BUSY
     longint unsigned end_clock;  // BIST_STATUS read that first showed the end
-    longint unsigned garbage_until;
+    longint unsigned earliest_end;  // no session of this length ends before this clock
+    longint unsigned ready_rise;  // first clock of the session with sample_ready_o high
+    bit ready_reported;
     longint unsigned irq_high[$];
     longint unsigned irq_rise;  // first clock with irq_o high since the last START
     bit status_noted;
@@ -48,6 +48,7 @@
     longint unsigned sessions;
     longint unsigned session_clocks;
     longint unsigned port_offered;
+    longint unsigned port_accepted;
     longint unsigned refused_starts;
     longint unsigned refused_ctrl;
     int unsigned signature_errors;
@@ -81,46 +82,47 @@
       bist_reset();
     endfunction
 
-    // CLOCK STEP
-    virtual task tick();
-      lvt_apb_req finished;
-      if (!session_open) begin
-        super.tick();
-        note_irq();
+    // SESSION CLOCKS
+    // The sample driver keeps offering its words through a session and holds
+    // each one until sample_ready_o takes it, so no port word is lost.
+    virtual function void observe();
+      note_irq();
+      if (!session_open || clock == start_clock) begin
+        if (clock != end_clock) super.observe();
         return;
       end
-
-      @(negedge vif.clk_i);
-      clock++;
       session_clocks++;
-      if (clock > max_clocks) begin
-        $display("ERROR watchdog: no end after %0d clocks", max_clocks);
-        errors++;
-        finish("watchdog");
-      end
-      for (int unsigned ch = 0; ch < WordChannels; ch++) vif.sample[ch] = 16'($urandom);
-      vif.sample_valid = (clock <= garbage_until);
       if (vif.sample_valid) port_offered++;
-      apb.drive();
-      #1;
-      check_reset_outputs();
-      finished = apb.sample(clock);
-      if (finished != null) complete(finished);
-      if (session_open && vif.irq && clock >= start_clock + 2) irq_high.push_back(clock);
+      if (vif.sample_valid && vif.sample_ready) port_accepted++;
+      if (vif.irq && clock >= start_clock + 2) irq_high.push_back(clock);
       if (vif.trigger) error("trigger_o during a self-test session");
-      else if (record_seen && vif.record != held_record)
-        error("record_o changed during a self-test session");
-      scoreboard.check_clock(clock, vif.trigger, vif.record);
-      note_irq();
+      session_ready();
+    endfunction
 
-      // Reset lands between the clock edges, as outside a session
-      if (reset_request) begin
-        #2;
-        vif.rst_ni = 1'b0;
-        reset_request = 0;
-        enter_reset();
+    // sample_ready_o is low from the clock after the START write until the
+    // session ends. The end is only bounded from the ports: no earlier than
+    // the session's words and its signature shift, no later than the first
+    // BIST_STATUS read without BUSY or the first clock with irq_o high.
+    function void session_ready();
+      if (vif.sample_ready && ready_rise == 0) begin
+        ready_rise = clock;
+        if (clock <= earliest_end) begin
+          error($sformatf(
+                "sample_ready_o high in clock %0d of a session of %0d words started in clock %0d, which cannot end before clock %0d",
+                clock, session_length, start_clock, earliest_end));
+          ready_reported = 1;
+        end
+      end else if (!vif.sample_ready && ready_rise != 0 && !ready_reported) begin
+        error($sformatf("sample_ready_o low in clock %0d after it rose in clock %0d of a session",
+                        clock, ready_rise));
+        ready_reported = 1;
       end
-    endtask
+      if (vif.irq && clock >= start_clock + 2 && !vif.sample_ready && !ready_reported) begin
+        error($sformatf("sample_ready_o low in clock %0d with irq_o high after the session",
+                        clock));
+        ready_reported = 1;
+      end
+    endfunction
 
     // irq_o is registered, so an interrupt pending at START can still show
     // in the clock after it
@@ -293,7 +295,10 @@
       session_length = bist_len;
       start_clock = req.clock;
       busy_clock = req.clock;
-      garbage_until = req.clock + session_length / 2;
+      earliest_end = req.clock + session_length +
+          (session_tree ? lvt_model_bist::RecordWidth : bist.fe_width());
+      ready_rise = 0;
+      ready_reported = 0;
       irq_high.delete();
       irq_rise = 0;
       status_noted = 0;
@@ -311,11 +316,21 @@
 
     function void bist_status(lvt_apb_req req);
       bit [31:0] expected;
+      if (session_open && req.rdata[0] && ready_rise != 0 && !ready_reported) begin
+        error($sformatf(
+              "sample_ready_o high from clock %0d of a session that BIST_STATUS shows BUSY in clock %0d",
+              ready_rise, req.clock));
+        ready_reported = 1;
+      end
       if (session_open && !req.rdata[0]) begin
         session_open = 0;
         busy = 0;
         done = 1;
         end_clock = req.clock;
+        $display("clock %0d: %s session of %0d words started in clock %0d, sample_ready_o %s, BIST_STATUS without BUSY from START + %0d",
+                 req.clock, session_tree ? "TREE" : "SLOT", session_length, start_clock,
+                 (ready_rise != 0) ? $sformatf("high from START + %0d", ready_rise - start_clock) :
+                 "still low", req.clock - start_clock);
         foreach (irq_high[i]) begin
           if (irq_high[i] <= busy_clock) begin
             error($sformatf("irq_o high in clock %0d of a session", irq_high[i]));
@@ -589,8 +604,8 @@
 
     function void bist_report();
       $display(
-          "self-test: %0d sessions, %0d signature mismatches, %0d session clocks, %0d port words offered during sessions, %0d refused STARTs, %0d refused CTRL writes, %0d TREE words over %0d branches",
-          sessions, signature_errors, session_clocks, port_offered, refused_starts, refused_ctrl,
-          tree_overrun_words, SeqSteps);
+          "self-test: %0d sessions, %0d signature mismatches, %0d session clocks, %0d with a port word offered and %0d with one taken, %0d refused STARTs, %0d refused CTRL writes, %0d TREE words over %0d branches",
+          sessions, signature_errors, session_clocks, port_offered, port_accepted, refused_starts,
+          refused_ctrl, tree_overrun_words, SeqSteps);
     endfunction
   endclass

@@ -2793,6 +2793,7 @@ package lvt_tb_pkg;
         if (vif.sample_valid && driver.accepted()) scoreboard.word_accepted(clock, driver.word);
         finished = apb.sample(clock);
         if (finished != null) complete(finished);
+        observe();
         if (vif.trigger) begin
           acq.capture(clock, vif.record);
           held_record = vif.record;
@@ -2815,6 +2816,12 @@ package lvt_tb_pkg;
         enter_reset();
       end
     endtask
+
+    // Once it has risen after reset, sample_ready_o stays high outside a
+    // self-test session
+    virtual function void observe();
+      if (ready_seen && !vif.sample_ready) error("sample_ready_o low outside a self-test session");
+    endfunction
 
     virtual function void enter_reset();
       in_reset = 1;

@@ -11,7 +11,7 @@
     endfunction
 
     static function bit owns(string name);
-      return name inside {"bist_slot", "bist_tree", "bist_apb", "bist_reset"};
+      return name inside {"bist_slot", "bist_tree", "bist_apb", "bist_reset", "bist_ready"};
     endfunction
 
     function int unsigned plusarg(string key, int unsigned fallback);
@@ -533,6 +533,44 @@
       env.bist_report();
     endtask
 
+    // SAMPLE PORT THROUGH A SESSION
+    // A word is offered in every clock when START is written, so the driver
+    // holds one through the whole session. The records after the next ARM
+    // carry timestamps counted from accepted words only.
+    task bist_ready();
+      lvt_config configuration;
+      int unsigned lengths[$];
+      longint unsigned matched;
+      lengths = '{1, pick(2, 40), pick(41, 400), 400, pick(1, 400), pick(1, 400)};
+      foreach (lengths[k]) begin
+        configuration = base.new_config(base.alternate(k), 0);
+        configuration.finish();
+        base.frequent_trigger(configuration, build.spc);
+        configuration.bubble_percent = 0;
+        base.arm_config(configuration);
+        env.start_traffic(configuration, 1 << 20, 1);
+        env.run_clocks(pick(200, 1500));
+        env.set_session(k % 2 == 1, $urandom, lengths[k]);
+        env.start();
+        if (!env.session_open) begin
+          env.error("START refused with a legal length and no session running");
+          continue;
+        end
+        env.wait_session();
+        env.check_signatures();
+        env.after_session();
+
+        matched = env.scoreboard.matched;
+        env.arm();
+        env.run_clocks(pick(2000, 4000));
+        env.drain();
+        if (env.scoreboard.matched == matched)
+          env.error($sformatf("no record matched after the session of %0d words", lengths[k]));
+      end
+      env.bist_report();
+      if (env.port_offered == 0) env.error("no port word was offered during a session");
+    endtask
+
     task run(string name, output bit found);
       found = 1;
       case (name)
@@ -540,6 +578,7 @@
         "bist_tree": bist_tree();
         "bist_apb": bist_apb();
         "bist_reset": bist_reset();
+        "bist_ready": bist_ready();
         default: found = 0;
       endcase
     endtask
