@@ -109,10 +109,14 @@ Top level
 
 Every record is checked for its clock, timestamp, state, source and field.
 A record is due 11 clocks after the accept clock of the word that follows the
-deciding word. Records due after a commit or DISARM clock are dropped. The
-model takes a word only in a clock with ``sample_valid_i`` and
-``sample_ready_o`` both high, and ``sample_ready_o`` must stay high outside
-self-test sessions once it has risen after reset.
+deciding word, and a re-arm reaches the live words in the same clock.
+Records and re-arms due after the clock of a commit, a DISARM or a
+self-test START are dropped. Every REARM_TS_LO read is compared with the
+last re-arm due by its clock that was not dropped, and every REARM_TS_HI
+read with the snapshot of the LO read before it. The model takes a word
+only in a clock with ``sample_valid_i`` and ``sample_ready_o`` both high,
+and ``sample_ready_o`` must stay high outside self-test sessions once it
+has risen after reset.
 
 Every STATUS read outside a self-test session is compared in all 32 bits,
 in every run. The arm state and sequencer state are those of the model after
@@ -280,6 +284,12 @@ bist_start_record  the same with the record due in the clock right after the STA
 reset_record       reset asserted in the clock of a record, or one or two clocks before it
                    is due, then TRIG_COUNT, LAST_*, REARM_* and STATUS must read 0 and a new
                    run is checked
+flush_rearm        a trigger on every SPI word with a time holdoff of 30 words, and an ARM
+                   or a DISARM (9 to 11 clocks) or a START of one word (8 to 11 clocks)
+                   written after the clock ``u`` that accepts the word after a re-arm word,
+                   each trial from reset. The re-arm is due in clock ``u + 11``, so every
+                   earlier write drops it and REARM_TS read after the write must hold the
+                   re-arm before it, while a write in clock ``u + 11`` keeps it
 =================  =====================================================================
 
 ``overrun_edge`` runs six kinds of configuration, 24 frames each:

@@ -2334,6 +2334,12 @@ package lvt_tb_pkg;
     bit [2:0] state;
   } status_entry_t;
 
+  typedef struct {
+    longint unsigned due;  // first clock in which the live words show it
+    longint unsigned flush_clock;  // clock of the write that dropped it
+    bit [TsW-1:0] ts;
+  } rearm_entry_t;
+
   class lvt_scoreboard;
     lvt_build_t build;
     lvt_model model;
@@ -2375,6 +2381,14 @@ package lvt_tb_pkg;
     bit rearm_lost;
     longint unsigned rearm_lost_word;
 
+    // REARM_TS as software reads it
+    rearm_entry_t rearm_queue[$];  // re-arms not yet in the live words
+    rearm_entry_t rearm_last;  // last re-arm in the live words
+    bit rearm_valid;
+    rearm_entry_t rearm_flushed;  // last re-arm dropped by a flush
+    bit rearm_dropped;
+    longint unsigned rearms_flushed;
+
     // STATUS as a read sees it
     status_entry_t status_queue[$];
     status_entry_t status_now;
@@ -2411,6 +2425,10 @@ package lvt_tb_pkg;
       status_queue.delete();
       status_now = '{from : 0, arm: ARM_DISARMED, state: 0};
       idle_words = 0;
+      rearm_queue.delete();
+      rearm_last = '{default: 0};
+      rearm_valid = 0;
+      rearm_dropped = 0;
     endfunction
 
     function string show(lvt_exp_record_t record);
@@ -2525,15 +2543,26 @@ package lvt_tb_pkg;
     endfunction
 
     // The model holds back one word for the filter look-ahead, so a re-arm
-    // is seen one word late.
+    // is seen one word late. The live words show it from RecordDelay clocks
+    // after the next word is accepted, as a record of the same word.
     function void note_rearm();
       longint unsigned ts;
       int position;
+      rearm_entry_t entry;
       if (model.rearm_count() == rearms_seen) return;
       rearms_seen = model.rearm_count();
       ts = model.last_rearm_ts();
       rearm_open = 1;
       rearm_word = ts / build.spc;
+      entry.ts = TsW'(ts);
+      entry.due = accept_clock[(rearm_word+1)%AcceptRing] + RecordDelay;
+      entry.flush_clock = 0;
+      if (flushed && rearm_word < flush_words && entry.due > flush_clock) begin
+        entry.flush_clock = flush_clock;
+        drop_rearm(entry);
+      end else begin
+        rearm_queue.push_back(entry);
+      end
       position = int'(ts % build.spc);
       if (rearm_position.exists(position)) rearm_position[position]++;
       else rearm_position[position] = 1;
@@ -2571,10 +2600,52 @@ package lvt_tb_pkg;
       if (late > rearm_max) rearm_max = late;
     endfunction
 
+    // REARM_TS in clock r: the last re-arm due by then that no flush dropped
+    function void rearm_live(longint unsigned clock, output bit valid, output bit [TsW-1:0] ts);
+      while (rearm_queue.size() > 0 && rearm_queue[0].due <= clock) begin
+        rearm_last  = rearm_queue.pop_front();
+        rearm_valid = 1;
+      end
+      valid = rearm_valid;
+      ts = rearm_valid ? rearm_last.ts : '0;
+    endfunction
+
+    function string rearm_story();
+      string text;
+      text = rearm_valid ? $sformatf("re-arm at ts %0d due in clock %0d", rearm_last.ts,
+                                     rearm_last.due) : "no re-arm since reset";
+      if (rearm_dropped) begin
+        text = {
+          text,
+          $sformatf(
+              ", the re-arm at ts %0d due in clock %0d was dropped by the write in clock %0d",
+              rearm_flushed.ts,
+              rearm_flushed.due,
+              rearm_flushed.flush_clock
+          )
+        };
+      end
+      return text;
+    endfunction
+
+    function void drop_rearm(rearm_entry_t entry);
+      rearm_flushed = entry;
+      rearm_dropped = 1;
+      rearms_flushed++;
+    endfunction
+
+    // A commit, DISARM or self-test START in clock w drops every record and
+    // re-arm due after w
     function void flush(longint unsigned clock);
+      rearm_entry_t entry;
       while (pending.size() > 0 && pending[$].due > clock) begin
         void'(pending.pop_back());
         dropped++;
+      end
+      while (rearm_queue.size() > 0 && rearm_queue[$].due > clock) begin
+        entry = rearm_queue.pop_back();
+        entry.flush_clock = clock;
+        drop_rearm(entry);
       end
       flushed = 1;
       flush_clock = clock;
@@ -2745,6 +2816,7 @@ package lvt_tb_pkg;
     record_t held_record;
     bit ready_seen;  // sample_ready_o seen high since the last reset
     longint unsigned ready_clock;
+    bit [31:0] rearm_snapshot;  // REARM_TS_HI as the last REARM_TS_LO read left it
 
     function new(virtual lvt_tb_if vif, lvt_build_t build, longint unsigned max_clocks);
       this.vif = vif;
@@ -2827,6 +2899,7 @@ package lvt_tb_pkg;
       in_reset = 1;
       record_seen = 0;
       ready_seen = 0;
+      rearm_snapshot = '0;
       apb.abort();
       scoreboard.restart();
       image.reset();
@@ -2865,6 +2938,7 @@ package lvt_tb_pkg;
               ));
       end
       if (!req.write && {req.addr[11:2], 2'b00} == AddrStatus) check_status(req);
+      if (!req.write && !req.slverr) check_rearm(req);
       if (!req.write) return;
       if (!req.slverr) image.write({req.addr[11:2], 2'b00}, req.data, req.strb);
       if ({req.addr[11:2], 2'b00} != AddrCtrl || !req.strb[0] || req.slverr) return;
@@ -2897,6 +2971,27 @@ package lvt_tb_pkg;
               expected,
               scoreboard.epoch_story()
               ));
+      end
+    endfunction
+
+    // REARM_TS_LO returns the live low word and takes the snapshot that
+    // REARM_TS_HI returns
+    function void check_rearm(lvt_apb_req req);
+      bit [31:0] expected;
+      bit [TsW-1:0] ts;
+      bit valid;
+      case ({req.addr[11:2], 2'b00})
+        AddrRearmTsLo: begin
+          scoreboard.rearm_live(req.clock, valid, ts);
+          expected = ts[31:0];
+          rearm_snapshot = {valid, 15'b0, ts[47:32]};
+        end
+        AddrRearmTsHi: expected = rearm_snapshot;
+        default: return;
+      endcase
+      if (req.rdata != expected) begin
+        error($sformatf("0x%03h reads 0x%08h in clock %0d, expected 0x%08h (%s)", req.addr,
+                        req.rdata, req.clock, expected, scoreboard.rearm_story()));
       end
     endfunction
 

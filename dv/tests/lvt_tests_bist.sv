@@ -11,7 +11,8 @@
     endfunction
 
     static function bit owns(string name);
-      return name inside {"bist_slot", "bist_tree", "bist_apb", "bist_reset", "bist_ready"};
+      return name inside {"bist_slot", "bist_tree", "bist_apb", "bist_reset", "bist_ready",
+                          "flush_rearm"};
     endfunction
 
     function int unsigned plusarg(string key, int unsigned fallback);
@@ -571,6 +572,127 @@
       if (env.port_offered == 0) env.error("no port word was offered during a session");
     endtask
 
+    // RE-ARM IN FLIGHT AT A FLUSH
+    // Slot 0 triggers on every SPI word with a time holdoff of 30 words, so
+    // re-arms come often. An ARM, a DISARM or a START of one word is written
+    // in clock u + offset, where u is the clock that accepts the word after
+    // the re-arm word. The re-arm is due in clock u + 11, so every offset
+    // below 11 drops it, and REARM_TS read after the write keeps its old value.
+    // Every trial starts from reset, so that a fault in one cannot move the
+    // timestamps of the next.
+    typedef enum int unsigned {
+      FlushArm,
+      FlushDisarm,
+      FlushStart
+    } flush_e;
+
+    static function string flush_name(flush_e kind);
+      case (kind)
+        FlushStart: return "START";
+        FlushArm: return "ARM";
+        default: return "DISARM";
+      endcase
+    endfunction
+
+    task place_flush(flush_e kind, int unsigned offset, ref int unsigned placed);
+      longint unsigned limit;
+      longint unsigned u;
+      lvt_apb_req write;
+      bit [31:0] data;
+      string name;
+      name = flush_name(kind);
+
+      // a re-arm after at least one other, whose next word is accepted in this clock
+      limit = env.clock + 50000;
+      do env.tick();
+      while (env.clock < limit && (env.scoreboard.rearms_seen < 2 ||
+                                   env.scoreboard.rearm_queue.size() == 0 ||
+                                   env.scoreboard.rearm_queue[$].due != env.clock + RecordDelay));
+      if (env.clock >= limit) begin
+        env.error($sformatf("%s at u + %0d: no re-arm within 50,000 clocks", name, offset));
+        return;
+      end
+      u = env.clock;
+
+      while (env.clock + 2 < u + offset) env.tick();
+      case (kind)
+        FlushStart: write = env.post(1, AddrBistCtrl, 32'h1, 4'hF);
+        FlushArm: write = env.post(1, AddrCtrl, CtrlArm, 4'hF);
+        default: write = env.post(1, AddrCtrl, CtrlDisarm, 4'hF);
+      endcase
+      while (!write.done) env.tick();
+      if (write.clock != u + offset) begin
+        env.error($sformatf("%s written in clock %0d, planned for u + %0d = %0d", name,
+                            write.clock, offset, u + offset));
+        return;
+      end
+      if ((offset < RecordDelay) != (env.scoreboard.rearm_dropped &&
+                                     env.scoreboard.rearm_flushed.due == u + RecordDelay &&
+                                     env.scoreboard.rearm_flushed.flush_clock == write.clock)) begin
+        env.error($sformatf("%s at u + %0d: the model %s the re-arm due in clock u + 11", name,
+                            offset, (offset < RecordDelay) ? "kept" : "dropped"));
+      end
+      placed++;
+
+      if (kind == FlushStart) begin
+        if (!env.session_open) begin
+          env.error("START refused with a legal length and no session running");
+          return;
+        end
+        env.wait_session();
+        env.check_signatures();
+        env.after_session();
+      end
+      env.read(AddrRearmTsLo, data);
+      env.read(AddrRearmTsHi, data);
+      $display("clock %0d: %s in clock u + %0d = %0d, re-arm due in clock %0d %s, REARM_TS %s",
+               env.clock, name, offset, write.clock, u + RecordDelay,
+               (offset < RecordDelay) ? "dropped" : "kept", env.scoreboard.rearm_story());
+    endtask
+
+    task flush_rearm();
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      int unsigned placed[3][12];
+      int unsigned first;
+
+      configuration = base.new_config(PROTO_SPI, 0);
+      setup = configuration.slots[0];
+      setup.half_min = 4;
+      setup.half_max = pick(4, 8);
+      setup.word_bits = pick(4, 8);
+      setup.min_gap_percent = 100;
+      setup.error_percent = 0;
+      setup.drop_percent = 0;
+      setup.glitch_percent = 0;
+      configuration.finish();
+      base.frequent_trigger(configuration, 30 * build.spc);
+      base.only_trigger(configuration);
+      configuration.bubble_percent = 0;
+
+      for (int unsigned kind = 0; kind < 3; kind++) begin
+        first = (kind == FlushStart) ? 8 : 9;
+        for (int unsigned offset = first; offset <= 11; offset++) begin
+          repeat (plusarg("TRIALS", 3)) begin
+            env.reset_dut(4);
+            base.arm_config(configuration);
+            env.apb.idle_percent = 0;
+            env.start_traffic(configuration, 1 << 20, 1);
+            if (kind == FlushStart) begin
+              env.write(AddrBistLen, 1);
+              env.write(AddrBistCfg, 32'(pick(0, 1)));
+            end
+            place_flush(flush_e'(kind), offset, placed[kind][offset]);
+          end
+          if (placed[kind][offset] == 0)
+            env.error($sformatf("%s never placed at u + %0d", flush_name(flush_e'(kind)), offset));
+        end
+      end
+      env.drain();
+      $display("re-arms dropped by a flush: %0d", env.scoreboard.rearms_flushed);
+      env.bist_report();
+    endtask
+
     task run(string name, output bit found);
       found = 1;
       case (name)
@@ -579,6 +701,7 @@
         "bist_apb": bist_apb();
         "bist_reset": bist_reset();
         "bist_ready": bist_ready();
+        "flush_rearm": flush_rearm();
         default: found = 0;
       endcase
     endtask
