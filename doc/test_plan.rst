@@ -109,17 +109,25 @@ Top level
 
 Every record is checked for its clock, timestamp, state, source and field.
 A record is due 11 clocks after the accept clock of the word that follows the
-deciding word. Records due after a commit or DISARM clock are dropped.
+deciding word, and a re-arm reaches the live words in the same clock.
+Records and re-arms due after the clock of a commit, a DISARM or a
+self-test START are dropped. Every REARM_TS_LO read is compared with the
+last re-arm due by its clock that was not dropped, and every REARM_TS_HI
+read with the snapshot of the LO read before it. The model takes a word
+only in a clock with ``sample_valid_i`` and ``sample_ready_o`` both high,
+and ``sample_ready_o`` must stay high outside self-test sessions once it
+has risen after reset.
 
-Every STATUS read is compared in full. The arm state and sequencer state are
-those of the model after the last word whose sequencer result is in the
-output stage, which is 10 clocks after the accept clock of the following
-word, or the state set by a commit or DISARM from the clock after it. The
-slot run bits are the model's slot controller states for that same word, so
-a commit shows in them only when its RESYNC word reaches the output stage.
-They are compared only in runs with ``+RUN_BITS``, which the default list
-gives ``commit_armed``, ``reset_traffic``, ``slot_wake`` and ``slot_sleep``.
-A STATUS read follows every ARM write.
+Every STATUS read outside a self-test session is compared in all 32 bits,
+in every run. The arm state and sequencer state are those of the model after
+the last word whose sequencer result is in the output stage, which is 10
+clocks after the accept clock of the following word, or the state set by a
+commit or DISARM from the clock after it. The slot run bits are the model's
+slot controller states for that same word, so a commit shows in them only
+when its RESYNC word reaches the output stage. After a self-test session
+every slot is IDLE until the next commit, so the run bits read 0 until the
+word after that commit's RESYNC word reaches the output stage. A STATUS read
+follows every ARM write.
 
 Configurations are drawn by one ``randomize()`` call each, with weighted
 constraints over the whole specified range: every comparator kind, field
@@ -170,6 +178,10 @@ slot_sleep             a commit while armed sends a running slot idle in the mid
                        and the idle slot gives no record
 status_poll            back-to-back STATUS reads through triggers, holdoffs and re-arms, some of
                        them while the output stage trails the model
+run_stall              every slot active and armed, the RESYNC word and the next one accepted
+                       in the two clocks after an ARM, then 1 to 12 bubbles with STATUS read
+                       every other clock: the run bits must read 0 until the word after the
+                       RESYNC word is held, 10 clocks after the word that follows the bubbles
 can_random             5,000 CAN 2.0A/B frames with stuff, CRC, form and ACK errors, overload
                        flags, SOF in the second (lost to the idle threshold) or third
                        intermission bit, ±3% mismatch and jitter, about one configuration in
@@ -276,6 +288,12 @@ bist_start_record  the same with the record due in the clock right after the STA
 reset_record       reset asserted in the clock of a record, or one or two clocks before it
                    is due, then TRIG_COUNT, LAST_*, REARM_* and STATUS must read 0 and a new
                    run is checked
+flush_rearm        a trigger on every SPI word with a time holdoff of 30 words, and an ARM
+                   or a DISARM (9 to 11 clocks) or a START of one word (8 to 11 clocks)
+                   written after the clock ``u`` that accepts the word after a re-arm word,
+                   each trial from reset. The re-arm is due in clock ``u + 11``, so every
+                   earlier write drops it and REARM_TS read after the write must hold the
+                   re-arm before it, while a write in clock ``u + 11`` keeps it
 =================  =====================================================================
 
 ``overrun_edge`` runs six kinds of configuration, 24 frames each:
@@ -582,11 +600,12 @@ the model's signatures at the top level.
 
 The top-level tests run in both builds. Every session is started from
 ``BIST_CTRL`` and polled through ``BIST_STATUS`` until BUSY clears, and every
-signature register is compared with the model. From the clock after the
-START write the testbench drives random valid words on the sample port for
-half the session length and then none. None of them counts as accepted, so
-the timestamps of later records show that the session took no word from the
-port. ``trigger_o`` must stay low and ``record_o`` must keep its value.
+signature register is compared with the model. The sample driver keeps
+offering its next word through the session and holds it until it is
+accepted, so the timestamps of later records show whether the design took a
+word during the session. ``sample_ready_o`` must be low from the clock after
+the START write until the session ends and high from then on,
+``trigger_o`` must stay low and ``record_o`` must keep its value.
 
 ==========  ===========================================================================
 Test        What it checks
@@ -616,6 +635,9 @@ bist_apb    reset values of every self-test register, RW fields with strobes and
             LAST_* and REARM_* unchanged and LAST_* equal to the last record seen, and
             the rest of the stimulus played out disarmed, then a new ARM with records
             checked against the model
+bist_ready  UART or SPI traffic with a word offered in every clock, then SLOT and TREE
+            sessions of 1 to 400 words, each followed by an ARM with the frames still
+            running and every record checked against the model
 bist_reset  ``rst_ni`` asserted inside a SLOT session (``+SESSION=0``) or a TREE session
             (``+SESSION=1``) at three places per run, in an order drawn from the seed:
             in the first 24 clocks, in the middle of the word stream (SLOT) or of the
@@ -641,7 +663,13 @@ Where the specification left a value open when the tests were written, they take
   printed when it differs from the model, and cleared, but not compared.
 - The signature registers of slots that the small build lacks answer
   ``pslverr_o``. The test takes data 0 with or without ``pslverr_o``.
-- ``sample_ready_o`` is not checked during a session.
+- The ports do not show the clock in which a session ends and
+  ``sample_ready_o`` rises again. The testbench takes the end as no earlier
+  than ``BIST_LEN + W`` clocks after the START write (the session's words
+  and the signature shift) and the last BIST_STATUS read with BUSY.
+  ``sample_ready_o`` must be high by the clock after the first BIST_STATUS
+  read without BUSY, and in every clock with ``irq_o`` high from two clocks
+  after the START write on. It must rise once and then stay high.
 - A reset during a session ends it, and every signature register reads 0
   afterwards, as the Reset section says of the whole register file.
 

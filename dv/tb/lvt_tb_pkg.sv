@@ -2334,6 +2334,12 @@ package lvt_tb_pkg;
     bit [2:0] state;
   } status_entry_t;
 
+  typedef struct {
+    longint unsigned due;  // first clock in which the live words show it
+    longint unsigned flush_clock;  // clock of the write that dropped it
+    bit [TsW-1:0] ts;
+  } rearm_entry_t;
+
   class lvt_scoreboard;
     lvt_build_t build;
     lvt_model model;
@@ -2375,9 +2381,18 @@ package lvt_tb_pkg;
     bit rearm_lost;
     longint unsigned rearm_lost_word;
 
+    // REARM_TS as software reads it
+    rearm_entry_t rearm_queue[$];  // re-arms not yet in the live words
+    rearm_entry_t rearm_last;  // last re-arm in the live words
+    bit rearm_valid;
+    rearm_entry_t rearm_flushed;  // last re-arm dropped by a flush
+    bit rearm_dropped;
+    longint unsigned rearms_flushed;
+
     // STATUS as a read sees it
     status_entry_t status_queue[$];
     status_entry_t status_now;
+    longint unsigned idle_words;  // words accepted before the last self-test START
     longint unsigned status_reads;
     longint unsigned status_lagging;  // reads while the output stage trails the model
 
@@ -2409,6 +2424,11 @@ package lvt_tb_pkg;
       flushed = 0;
       status_queue.delete();
       status_now = '{from : 0, arm: ARM_DISARMED, state: 0};
+      idle_words = 0;
+      rearm_queue.delete();
+      rearm_last = '{default: 0};
+      rearm_valid = 0;
+      rearm_dropped = 0;
     endfunction
 
     function string show(lvt_exp_record_t record);
@@ -2492,13 +2512,27 @@ package lvt_tb_pkg;
     // The RUN bits belong to the word whose result the sequencer holds, so a
     // commit shows in them only once its RESYNC word has reached that stage.
     // Word W is held from StatusDelay clocks after word W + 1 is accepted.
+    // A self-test session leaves every slot IDLE, so no word accepted before
+    // its START shows a slot in RUN afterwards.
     function bit [MaxSlots-1:0] run_status(longint unsigned clock);
       for (longint unsigned next = words; next > 1; next--) begin
         if (words - next >= AcceptRing / 2) break;
-        if (accept_clock[(next-1)%AcceptRing] + StatusDelay <= clock)
+        if (accept_clock[(next-1)%AcceptRing] + StatusDelay <= clock) begin
+          if (next - 2 < idle_words) return '0;
           return model.slot_run_for(next - 2);
+        end
       end
       return '0;
+    endfunction
+
+    // Accept clocks of the first words after the last flush
+    function string epoch_story();
+      string text;
+      if (!flushed || words <= flush_words || words - flush_words >= AcceptRing) return "";
+      text = $sformatf(", words after the write in clock %0d accepted in clocks", flush_clock);
+      for (longint unsigned index = flush_words; index < words && index < flush_words + 4; index++)
+        text = {text, $sformatf(" %0d", accept_clock[index%AcceptRing])};
+      return text;
     endfunction
 
     function string class_of(bit [2:0] source);
@@ -2509,15 +2543,26 @@ package lvt_tb_pkg;
     endfunction
 
     // The model holds back one word for the filter look-ahead, so a re-arm
-    // is seen one word late.
+    // is seen one word late. The live words show it from RecordDelay clocks
+    // after the next word is accepted, as a record of the same word.
     function void note_rearm();
       longint unsigned ts;
       int position;
+      rearm_entry_t entry;
       if (model.rearm_count() == rearms_seen) return;
       rearms_seen = model.rearm_count();
       ts = model.last_rearm_ts();
       rearm_open = 1;
       rearm_word = ts / build.spc;
+      entry.ts = TsW'(ts);
+      entry.due = accept_clock[(rearm_word+1)%AcceptRing] + RecordDelay;
+      entry.flush_clock = 0;
+      if (flushed && rearm_word < flush_words && entry.due > flush_clock) begin
+        entry.flush_clock = flush_clock;
+        drop_rearm(entry);
+      end else begin
+        rearm_queue.push_back(entry);
+      end
       position = int'(ts % build.spc);
       if (rearm_position.exists(position)) rearm_position[position]++;
       else rearm_position[position] = 1;
@@ -2555,10 +2600,52 @@ package lvt_tb_pkg;
       if (late > rearm_max) rearm_max = late;
     endfunction
 
+    // REARM_TS in clock r: the last re-arm due by then that no flush dropped
+    function void rearm_live(longint unsigned clock, output bit valid, output bit [TsW-1:0] ts);
+      while (rearm_queue.size() > 0 && rearm_queue[0].due <= clock) begin
+        rearm_last  = rearm_queue.pop_front();
+        rearm_valid = 1;
+      end
+      valid = rearm_valid;
+      ts = rearm_valid ? rearm_last.ts : '0;
+    endfunction
+
+    function string rearm_story();
+      string text;
+      text = rearm_valid ? $sformatf("re-arm at ts %0d due in clock %0d", rearm_last.ts,
+                                     rearm_last.due) : "no re-arm since reset";
+      if (rearm_dropped) begin
+        text = {
+          text,
+          $sformatf(
+              ", the re-arm at ts %0d due in clock %0d was dropped by the write in clock %0d",
+              rearm_flushed.ts,
+              rearm_flushed.due,
+              rearm_flushed.flush_clock
+          )
+        };
+      end
+      return text;
+    endfunction
+
+    function void drop_rearm(rearm_entry_t entry);
+      rearm_flushed = entry;
+      rearm_dropped = 1;
+      rearms_flushed++;
+    endfunction
+
+    // A commit, DISARM or self-test START in clock w drops every record and
+    // re-arm due after w
     function void flush(longint unsigned clock);
+      rearm_entry_t entry;
       while (pending.size() > 0 && pending[$].due > clock) begin
         void'(pending.pop_back());
         dropped++;
+      end
+      while (rearm_queue.size() > 0 && rearm_queue[$].due > clock) begin
+        entry = rearm_queue.pop_back();
+        entry.flush_clock = clock;
+        drop_rearm(entry);
       end
       flushed = 1;
       flush_clock = clock;
@@ -2583,6 +2670,14 @@ package lvt_tb_pkg;
       flush(clock);
       status_restart(clock);
       collect();
+    endfunction
+
+    // START in clock w: the session's commit drops every word in flight
+    function void self_test_start(longint unsigned clock);
+      model.self_test_start();
+      flush(clock);
+      status_restart(clock);
+      idle_words = words;
     endfunction
 
     function void check_clock(longint unsigned clock, bit trigger, record_t record);
@@ -2721,6 +2816,7 @@ package lvt_tb_pkg;
     record_t held_record;
     bit ready_seen;  // sample_ready_o seen high since the last reset
     longint unsigned ready_clock;
+    bit [31:0] rearm_snapshot;  // REARM_TS_HI as the last REARM_TS_LO read left it
 
     function new(virtual lvt_tb_if vif, lvt_build_t build, longint unsigned max_clocks);
       this.vif = vif;
@@ -2769,6 +2865,7 @@ package lvt_tb_pkg;
         if (vif.sample_valid && driver.accepted()) scoreboard.word_accepted(clock, driver.word);
         finished = apb.sample(clock);
         if (finished != null) complete(finished);
+        observe();
         if (vif.trigger) begin
           acq.capture(clock, vif.record);
           held_record = vif.record;
@@ -2792,10 +2889,17 @@ package lvt_tb_pkg;
       end
     endtask
 
+    // Once it has risen after reset, sample_ready_o stays high outside a
+    // self-test session
+    virtual function void observe();
+      if (ready_seen && !vif.sample_ready) error("sample_ready_o low outside a self-test session");
+    endfunction
+
     virtual function void enter_reset();
       in_reset = 1;
       record_seen = 0;
       ready_seen = 0;
+      rearm_snapshot = '0;
       apb.abort();
       scoreboard.restart();
       image.reset();
@@ -2834,6 +2938,7 @@ package lvt_tb_pkg;
               ));
       end
       if (!req.write && {req.addr[11:2], 2'b00} == AddrStatus) check_status(req);
+      if (!req.write && !req.slverr) check_rearm(req);
       if (!req.write) return;
       if (!req.slverr) image.write({req.addr[11:2], 2'b00}, req.data, req.strb);
       if ({req.addr[11:2], 2'b00} != AddrCtrl || !req.strb[0] || req.slverr) return;
@@ -2851,23 +2956,42 @@ package lvt_tb_pkg;
       end
     endfunction
 
-    // The slot run bits are compared only with +RUN_BITS
     function void check_status(lvt_apb_req req);
       bit [31:0] expected;
-      bit [31:0] compared;
       expected = scoreboard.expected_status(req.clock);
-      compared = $test$plusargs("RUN_BITS") ? 32'hFFFF_FFFF : 32'hFFFF_F0FF;
       scoreboard.status_reads++;
       if (expected[1:0] != scoreboard.model.arm_state() ||
           expected[6:4] != scoreboard.model.seq_state())
         scoreboard.status_lagging++;
-      if ((req.rdata & compared) != (expected & compared)) begin
+      if (req.rdata != expected) begin
         error($sformatf(
-              "STATUS 0x%08h in clock %0d, expected 0x%08h (arm state, state, slots in RUN)",
+              "STATUS 0x%08h in clock %0d, expected 0x%08h (arm state, state, slots in RUN)%s",
               req.rdata,
               req.clock,
-              expected
+              expected,
+              scoreboard.epoch_story()
               ));
+      end
+    endfunction
+
+    // REARM_TS_LO returns the live low word and takes the snapshot that
+    // REARM_TS_HI returns
+    function void check_rearm(lvt_apb_req req);
+      bit [31:0] expected;
+      bit [TsW-1:0] ts;
+      bit valid;
+      case ({req.addr[11:2], 2'b00})
+        AddrRearmTsLo: begin
+          scoreboard.rearm_live(req.clock, valid, ts);
+          expected = ts[31:0];
+          rearm_snapshot = {valid, 15'b0, ts[47:32]};
+        end
+        AddrRearmTsHi: expected = rearm_snapshot;
+        default: return;
+      endcase
+      if (req.rdata != expected) begin
+        error($sformatf("0x%03h reads 0x%08h in clock %0d, expected 0x%08h (%s)", req.addr,
+                        req.rdata, req.clock, expected, scoreboard.rearm_story()));
       end
     endfunction
 
