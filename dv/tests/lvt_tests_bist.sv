@@ -561,9 +561,13 @@
         env.check_signatures();
         env.after_session();
 
+        // The traffic runs on from before the session, so a restarted slot
+        // can wait for an idle gap or a chip select before its first record.
         matched = env.scoreboard.matched;
         env.arm();
         env.run_clocks(pick(2000, 4000));
+        for (int wait_round = 0; wait_round < 40 && env.scoreboard.matched == matched; wait_round++)
+          env.run_clocks(1000);
         env.drain();
         if (env.scoreboard.matched == matched)
           env.error($sformatf("no record matched after the session of %0d words", lengths[k]));
