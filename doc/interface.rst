@@ -969,8 +969,10 @@ Start and end
     and take effect at the next commit or session.
   - When the signatures are in their registers, ``BIST_STATUS.DONE`` and
     ``IRQ_STATUS.SELF_TEST`` are set and ``BIST_STATUS.BUSY`` clears. The
-    engine is then DISARMED with every slot IDLE, and the active configuration
-    is the one before the session. Software arms again with ``CTRL.ARM``.
+    session has ended in the first clock in which ``BUSY`` reads 0, and
+    ``sample_ready_o`` is high from that clock on. The engine is then DISARMED
+    with every slot IDLE, and the active configuration is the one before the
+    session. Software arms again with ``CTRL.ARM``.
 
 Generators
   Every generator is a 32-bit Galois LFSR with the step
