@@ -56,18 +56,18 @@ Unit timing
 ``make synth-unit`` synthesizes and times each unit alone with the large
 build's parameters (Yosys with the slang front end, IHP SG13G2 cells, OpenSTA
 without placement, slow corner, 15.625 ns clock). Every unit must keep
-1.56 ns of setup slack for wires. The ``lvt_seq``, ``lvt_tree`` and
-``lvt_bist`` rows are from this version's RTL of those units. ``lvt_slot``
-and bit recovery are unchanged since their rows, ``lvt_regs`` is from before
-the one-line change to its MODE copy (commit d614503), and ``lvt_front`` is
-from an earlier version.
+1.56 ns of setup slack for wires. The ``lvt_slot`` and ``lvt_seq`` rows are
+from this version's RTL. The RTL of ``lvt_tree`` and ``lvt_bist`` is unchanged
+since their rows, ``lvt_regs`` is from before the one-line change to its MODE
+copy (commit d614503), and ``lvt_front`` is from an earlier version.
+``lvt_stamp`` has no row of its own.
 
 =========================================================  =======  ======================
 Unit                                                       Cells    Setup slack, slow (ns)
 =========================================================  =======  ======================
-lvt_slot (bit recovery, decoders, field-event register)    51,752   -0.990
-bit recovery inside one slot                               46,252
-lvt_seq                                                    108,218  2.217
+lvt_slot (bit recovery, decoders, field-event register)    51,487   -0.887
+bit recovery inside one slot                               45,987
+lvt_seq                                                    106,583  1.826
 lvt_tree                                                   64,199   4.501
 lvt_bist                                                   25,925   2.095
 lvt_regs                                                   22,083   6.686
@@ -77,9 +77,14 @@ lvt_front                                                  21,067   8.897
 Hold slack is at least 0.107 ns at the fast corner in every unit.
 
 Bit recovery misses the target in both slack and size. The loop was rebuilt
-on tabulated steps, and its worst path runs from ``u_nco.mode_q`` to
-``u_nco.point_q[7]`` through 71 cells and the three chained steps. Its
-46,252 cells per slot are over the 20,000 that the rebuilt loop aimed at.
+on tabulated steps, and its worst path runs from ``u_nco.far_q`` to
+``u_nco.point_q[7]`` through 63 cells and the three chained steps, with 78
+failing endpoints and -33.9 ns of total negative slack. Its 45,987 cells per
+slot are over the 20,000 that the rebuilt loop aimed at. The figure moves by
+about 0.1 ns between versions that add no logic: the RTL before this
+version's mends gave -0.990 ns and, with only its assertion code changed,
+-1.093 ns. The input path from ``restart_i`` into the hunt table is close to
+critical and fell to -0.833 ns in one of these runs.
 The best of four synthesis runs of this structure gave -0.732 ns, on a
 version with two faults that were fixed later, and the loop before the
 rebuild had -0.412 ns with 50,742 cells. Each step still compares 8-bit

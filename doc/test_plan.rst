@@ -663,13 +663,14 @@ Where the specification left a value open when the tests were written, they take
   printed when it differs from the model, and cleared, but not compared.
 - The signature registers of slots that the small build lacks answer
   ``pslverr_o``. The test takes data 0 with or without ``pslverr_o``.
-- The ports do not show the clock in which a session ends and
-  ``sample_ready_o`` rises again. The testbench takes the end as no earlier
-  than ``BIST_LEN + W`` clocks after the START write (the session's words
-  and the signature shift) and the last BIST_STATUS read with BUSY.
-  ``sample_ready_o`` must be high by the clock after the first BIST_STATUS
-  read without BUSY, and in every clock with ``irq_o`` high from two clocks
-  after the START write on. It must rise once and then stay high.
+- A session ends in the first clock in which BIST_STATUS reads BUSY 0, and
+  ``sample_ready_o`` is high from that clock on. The testbench checks it at
+  its BIST_STATUS polls: ``sample_ready_o`` must be low in every clock up to
+  ``BIST_LEN + W`` clocks after the START write (the session's words and the
+  signature shift) and in every read with BUSY, and high in the first read
+  without BUSY and in every clock with ``irq_o`` high from two clocks after
+  the START write on. It must rise once and then stay high. The polls are 6
+  to over 100 clocks apart, so the rise is only placed between two of them.
 - A reset during a session ends it, and every signature register reads 0
   afterwards, as the Reset section says of the whole register file.
 

@@ -322,6 +322,12 @@
               ready_rise, req.clock));
         ready_reported = 1;
       end
+      if (session_open && !req.rdata[0] && (ready_rise == 0 || ready_rise > req.clock)
+          && !ready_reported) begin
+        error($sformatf("sample_ready_o low in clock %0d, in which BIST_STATUS reads BUSY 0",
+                        req.clock));
+        ready_reported = 1;
+      end
       if (session_open && !req.rdata[0]) begin
         session_open = 0;
         busy = 0;
