@@ -26,15 +26,13 @@ module lvt_seq_slot_ctrl
 slot_state_e state_q, state_d;
   logic pending_q, pending_d;  // commit seen, its first word not yet at the bitrec input
   logic active_q, active_d;
-  logic line_current;
   logic restart_word;
 
   // NEXT STATE
   // The state is decided for the word on the bitrec input in the same clock, so the outputs
   // come from the next state and the register holds the state of the word one stage later.
-  // A bubble or a word of an older epoch keeps the state of the word before it.
-  assign line_current = line_tag_i.valid && (line_tag_i.epoch == epoch_i);
-  assign restart_word = pending_q && line_current;
+  // A bubble keeps the state of the word before it.
+  assign restart_word = pending_q && line_tag_i.valid && (line_tag_i.epoch == epoch_i);
 
   always_comb begin
     pending_d = pending_q;
@@ -47,7 +45,7 @@ slot_state_e state_q, state_d;
       pending_d = 1'b0;
       if (test_i) state_d = SLOT_TEST;
       else state_d = active_q ? SLOT_RESYNC : SLOT_IDLE;
-    end else if (state_q == SLOT_RESYNC && line_current) begin
+    end else if (state_q == SLOT_RESYNC && line_tag_i.valid) begin
       state_d = SLOT_RUN;
     end
 
@@ -81,8 +79,8 @@ slot_state_e state_q, state_d;
   assign restart_o = restart_word && !stop_i;
 
   // RUN STATE FOR SOFTWARE
-  // The state holds through bubbles and words of older epochs, so a plain delay line carries
-  // it to the sequencer output stage.
+  // The state holds through bubbles, so a plain delay line gives the state of the last valid
+  // word at the sequencer output stage.
   logic [RUN_DELAY-1:0] run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,15 +98,15 @@ slot_state_e state_q, state_d;
   `LVT_ASSERT(
       OneLegalState,
       state_q == SLOT_IDLE || state_q == SLOT_RESYNC || state_q == SLOT_RUN || state_q == SLOT_TEST)
-  `LVT_ASSERT(HoldOnBubbleOrOldWord, !line_current && !stop_i |-> state_d == state_q)
+  `LVT_ASSERT(HoldInBubble, !line_tag_i.valid && !stop_i |-> state_d == state_q)
   `LVT_ASSERT(
       ResyncThenRun,
-      state_q == SLOT_RESYNC && line_current && !restart_word && !stop_i |=> state_q == SLOT_RUN)
+      state_q == SLOT_RESYNC && line_tag_i.valid && !restart_word && !stop_i |=> state_q == SLOT_RUN)
   `LVT_ASSERT(RunOnlyAfterResync,
               state_d == SLOT_RUN && state_q != SLOT_RUN |-> state_q == SLOT_RESYNC)
   `LVT_ASSERT(WakeNeedsRestart, state_q == SLOT_IDLE && state_d != SLOT_IDLE |-> restart_o)
   `LVT_ASSERT(PendingFromCommitOrStop, !pending_q && pending_d |-> commit_i || stop_i)
-  `LVT_ASSERT(RestartOnCurrentWord, restart_o |-> line_current)
+  `LVT_ASSERT(RestartOnCurrentWord, restart_o |-> line_tag_i.valid && line_tag_i.epoch == epoch_i)
   `LVT_ASSERT(IdleRestartInactive, restart_o && state_d == SLOT_IDLE |-> !active_q && !test_i)
   `LVT_ASSERT(TestOnlyInSession, state_d == SLOT_TEST |-> test_i)
   `LVT_ASSERT(IdleAfterSession, stop_i |=> state_q == SLOT_IDLE)

@@ -476,9 +476,8 @@ package seq_tb_pkg;
 
     // Outputs of this clock from the word at the bitrec input, then the commit of this clock.
     // Every slot, active or not, restarts at the first word of the epoch that a commit opens.
-    // An active slot is in RESYNC for that word and in RUN from the next word on. A bubble is
-    // no word, and through the words of an older epoch that still arrive the slot keeps its
-    // previous state, so neither changes it. During a self-test session the restart goes to
+    // An active slot is in RESYNC for that word and in RUN from the next valid word on, and a
+    // bubble is no word, so it changes no state. During a self-test session the restart goes to
     // TEST. The end of a session (a DISARM while it runs, taken in the clock after its write,
     // or the session flag falling) idles every slot at once, and every slot restarts, still
     // idle, at the next word of the current epoch. The run output of a clock is the RUN state
@@ -495,8 +494,8 @@ package seq_tb_pkg;
       repeat (NSL) void'(run_history.pop_front());
       for (int s = 0; s < NSL; s++) begin
         restart[s] = 0;
-        if (line_valid && line_current) begin
-          if (waiting[s]) begin
+        if (line_valid) begin
+          if (waiting[s] && line_current) begin
             waiting[s] = 0;
             restart[s] = 1;
             if (test) state[s] = TEST;
@@ -505,8 +504,8 @@ package seq_tb_pkg;
           end else if (state[s] == RESYNC) begin
             state[s] = RUN;
           end
+          word_run[s] = state[s] == RUN;
         end
-        if (line_valid) word_run[s] = state[s] == RUN;
         if (session_end) begin
           waiting[s] = 1;
           active[s] = 0;

@@ -872,44 +872,6 @@ module tb_seq;
       end
     endtask
 
-    // A second commit follows the RESYNC word of the first, and words of the first epoch still
-    // reach the bitrec input after it. The slots keep RESYNC through them, so the RUN bits stay
-    // low until the word after the second RESYNC word.
-    task directed_run_old_words();
-      cfg_t cfg;
-      int   first_at;
-      int   second_at;
-      int   lag;
-      bit   ok;
-      cfg = new();
-      cfg.clear();
-      lag = slot_model_t::RunLag;
-      plan_slots('1);
-      do_commit(cfg);
-      settle(20);
-      line_plan.delete();
-      repeat (7) line_plan.push_back(1'b0);
-      line_plan.push_back(1'b1);
-      line_plan.push_back(1'b0);
-      repeat (lag + 12) line_plan.push_back(1'b1);
-      do_commit(cfg);
-      clear_slot_logs();
-      settle(7);
-      do_commit(cfg);
-      settle(lag + 12);
-      first_at  = first_restart();
-      second_at = -1;
-      for (int i = first_at + 1; first_at >= 0 && i < slot_restart_log.size(); i++) begin
-        if (second_at < 0 && slot_restart_log[i] != '0) second_at = i;
-      end
-      ok = first_at >= 0 && second_at >= first_at + 4 && slot_restart_log[second_at] == '1;
-      for (int k = first_at + lag; ok && k <= second_at + lag; k++) begin
-        ok &= slot_run_log[k] == '0;
-      end
-      ok = ok && slot_run_log[second_at+1+lag] == '1;
-      expect_that(ok, "run bits: low through old-epoch words after a second commit");
-    endtask
-
     // SELF-TEST SESSION CASES
     // In a session every slot is in TEST whatever its activity, restarts at the first word of
     // each commit and is never in RUN. Single shot is off, so the reference model runs the
@@ -1192,7 +1154,6 @@ module tb_seq;
       directed_foreign_timer();
       directed_slots();
       directed_run_bubbles();
-      directed_run_old_words();
       directed_session();
       $display("directed cases: %0d failed, %0d mismatches so far", directed_failures, errors);
 
