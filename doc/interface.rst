@@ -659,11 +659,11 @@ commits nothing. The controllers follow these rules:
 - After a commit, a controller waits for the first accepted word of the new
   epoch on the bitrec input. Every slot restarts at that word, whether or not
   its configuration changed. An active slot is in RESYNC for exactly that word
-  and in RUN from the next accepted word of the epoch on. An inactive slot
-  enters IDLE at that word, and its comparators are cleared there as well.
-- Until that word arrives, the slot keeps its previous state. The words in
-  between belong to the old epoch, and the sequencer drops them. Bubbles and
-  words of an older epoch never change a slot's state.
+  and in RUN from the next accepted word on. An inactive slot enters IDLE at
+  that word, and its comparators are cleared there as well.
+- Until that word arrives, the slot goes on as in the old epoch. The words in
+  between belong to the old epoch, and the sequencer drops them. A bubble
+  never changes a slot's state.
 - A slot leaves IDLE only through the RESYNC word of a commit.
 - Reset puts every slot in IDLE with no commit waiting.
 
