@@ -67,7 +67,7 @@ Unit                                                       Cells    Setup slack,
 =========================================================  =======  ======================
 lvt_slot (bit recovery, decoders, field-event register)    51,487   -0.887
 bit recovery inside one slot                               45,987
-lvt_seq                                                    106,583  1.826
+lvt_seq                                                    107,904  2.022
 lvt_tree                                                   64,199   4.501
 lvt_bist                                                   25,925   2.095
 lvt_regs                                                   22,083   6.686

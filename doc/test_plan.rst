@@ -839,7 +839,9 @@ tree         comparator decisions and levels, condition fire maps and sources, m
 seq          every branch kind, windows, counters, timers, time and event holdoff,
              SEQ_STEPS and SEQ_STEPS + 1 branches in one word, counter limits 1 to 3 in
              one word, holdoff expiry on and around a match, slot controllers (wake,
-             sleep, unchanged commit, DISARM), a counter run to 2^24 with ``LONG=1``
+             sleep, unchanged commit, DISARM, an idle slot's restart at the first
+             word of an epoch, a session end and the commit after it, RUN through
+             a stall after the RESYNC word), a counter run to 2^24 with ``LONG=1``
 regs         reset values, access types, PSTRB, back-to-back transfers, unmapped
              addresses in both builds, refused commits and ERROR_ADDR, snapshot reads,
              reset in mid-traffic and an access in the first cycle after reset, W1C

@@ -49,7 +49,7 @@ Every feature below works in both builds and is checked at the top level
 against the reference model.
 
 - Sample input with a valid, and a registered `sample_ready_o` that fixes
-  sample 0 after reset.
+  sample 0 after reset and is low while a self-test session runs.
 - Per-channel glitch filter of 0 to SPC samples, a crossbar with inversion
   for three lines per slot, and an edge locator across word boundaries.
 - Setup/hold qualifiers after the operating margin of the BASTION WP4
@@ -72,7 +72,7 @@ against the reference model.
   2^24 events, window timers and holdoff up to 2^40-1 samples, event
   holdoff, single shot, and up to 4 taken branches per clock with a sticky
   overrun beyond that. A local controller per slot holds idle slots and
-  restarts the active ones at every commit.
+  restarts every slot, idle or active, at the first word of every epoch.
 - A trigger record of timestamp, state, source and field id, 12 clocks after
   the word holding the deciding sample.
 - APB4 registers with shadow and active copies, a range check that refuses
@@ -99,14 +99,14 @@ against the reference model.
 | Mutants | every one killed or proved equivalent | 41 killed, 0 survived, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows, in one `make ci` of this version | `make mutants`, `make ci` |
 | Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks, uniform sample | at least 90% | 63.9% of a sample of 8,192 of this version's 782,873 collapsed faults (95% interval 62.8% to 64.9%), `lvt_seq` 65.0%, `lvt_tree` 62.0%, missed | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"` |
 | Self-test stuck-at coverage, every collapsed fault | at least 90% | 61.9% of 701,121 faults on the version before this one, missed. The full run was not made on this version | `make bist-coverage` |
-| 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | -0.990 ns in `lvt_slot` (bit recovery), missed. Every other unit in the implementation note's table meets it | `make synth-unit` |
-| 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on the version before this one, missed. That path is cut in this version, which was not run | `make synth` |
+| 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | -0.887 ns in `lvt_slot` (bit recovery), missed. `lvt_seq` has 2.022 ns, and every other unit in the implementation note's table meets it | `make synth-unit` |
+| 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on an earlier version, missed. That path has since been cut, and the build was not run again | `make synth` |
 | 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 1.799 ns (bit recovery loop), met. The version before had -0.845 ns from `paddr_i[6]` into the bit recovery tables | `make synth-small` |
 | Layout of `lvt_stamp`, `lvt_front`, `lvt_regs` and `lvt_bist`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner). `lvt_bist` ran on the RTL before this version's comparator observation points | `make pnr`, `make pnr-report` |
 | Layout of `lvt_tree`, small build | as above | pass in its second run, 18,488 cells, 2.989 ns of setup slack at the slow corner | `make pnr-tree` |
 | Layout of `lvt_seq`, small build | as above | not finished in its second run. After global routing (no overflow) the slow corner had -0.02 ns of setup slack, missed, and detailed routing had not converged when this table was written | `make pnr-seq` |
 | Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | `bitrec_spi`, `bitrec_i2c`, `dec_async` and `dec_sync` pass, least setup slack 2.087 ns (`dec_async`, slow corner). The other six parts are not finished | `make pnr` |
-| Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes, two records checked, on an earlier version (before the rebuilt bit recovery) | `make gls` |
+| Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes, 10 records checked in 483 clocks, nine of them from frames whose decisions are carried into the upper half of the next word (RTL of 724d4bb, which differs from this version only by an epoch check in the slot controllers) | `make gls` |
 | CI wall time, 8 jobs | half an hour | 3,000 s (10,366 s of CPU) from `.ci/run` on a clean clone, with two layouts running beside it, missed | `make ci` |
 | CI wall time, 2 cores | well inside the 120-minute limit of `.ci/run` | not measured on this version. Its CPU alone needs 86 minutes on 2 free cores, plus the solver time of the random runs. A 2-core run of the version before, beside two layouts, was stopped after 94 minutes at about half its jobs | `make ci JOBS=2` |
 
