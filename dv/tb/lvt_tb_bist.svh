@@ -322,8 +322,10 @@
               ready_rise, req.clock));
         ready_reported = 1;
       end
-      if (session_open && !req.rdata[0] && (ready_rise == 0 || ready_rise > req.clock)
-          && !ready_reported) begin
+      // A read is handled before the clock's own observation, so the port is
+      // read here as well as the rise that observation recorded.
+      if (session_open && !req.rdata[0] && !vif.sample_ready
+          && (ready_rise == 0 || ready_rise > req.clock) && !ready_reported) begin
         error($sformatf("sample_ready_o low in clock %0d, in which BIST_STATUS reads BUSY 0",
                         req.clock));
         ready_reported = 1;
