@@ -20,30 +20,30 @@ the slot's own logic.
 =============  =======  ==============  ======================
 Unit           Cells    Area (µm²)      Setup slack, slow (ns)
 =============  =======  ==============  ======================
-lvt_front      5,102    70,376          11.401
-lvt_bitrec     53,289   715,743         1.799
-lvt_dec_async  3,617    39,070          8.558
-lvt_dec_sync   2,087    21,570          9.281
+lvt_front      5,026    69,728          10.988
+lvt_bitrec     53,373   716,808         2.678
+lvt_dec_async  3,617    39,070          8.538
+lvt_dec_sync   2,087    21,570          9.344
 lvt_fe_reg     1,556    23,468          7.375
-lvt_slot       762      7,628           13.561
-lvt_tree       14,846   171,940         7.997
-lvt_seq        19,412   252,708         5.796
-lvt_stamp      930      16,707          6.900
-lvt_regs       11,935   250,051         9.381
+lvt_slot       762      7,628           13.204
+lvt_tree       14,973   173,162         8.153
+lvt_seq        19,648   254,596         5.675
+lvt_stamp      931      16,614          6.048
+lvt_regs       11,908   249,893         9.285
 lvt_bist       12,343   203,943         8.367
-top glue       1,303    22,634          13.561
-whole top      127,182  1,795,837       1.799
+top glue       1,304    22,642          10.820
+whole top      127,528  1,799,122       2.678
 =============  =======  ==============  ======================
 
-Setup is met at both corners (1.799 ns slow, 8.306 ns fast) and hold at
-both (0.107 ns at the fast corner). The worst path runs around the bit
-recovery loop, from ``u_nco.far_q`` to ``origin[7]`` of slot 0 through 41
-cells. The version before had -0.845 ns and 478 failing endpoints, from
-``paddr_i[6]`` through the DISARM decode and the slot controllers into the
-hunt table of slot 1. That path came from the DISARM that ends a self-test
-session, which stopped the slots in the clock of the write. ``lvt_seq`` now
-registers it, and a query of OpenSTA from every APB input to every register
-of ``u_bitrec`` and ``u_slot`` finds no path.
+Setup is met at both corners (2.678 ns slow, 8.326 ns fast) and hold at
+both (0.107 ns at the fast corner). The worst path runs from the word tag
+of ``lvt_front`` through the restart of slot 0's controller into the hunt
+table of its bit recovery, 51 cells. The slot controllers restart every slot
+at the first word of an epoch, and their restart is combinational from the
+tag, so this path joins the controller to the bit recovery tables. The
+DISARM that ends a self-test session is registered in ``lvt_seq``. On the
+version before, a query of OpenSTA from every APB input to every register of
+``u_bitrec`` and ``u_slot`` found no path, and it was not repeated here.
 
 Every unit is laid out on its own with the small build's parameters. The top
 glue (``lvt_top`` and ``lvt_rst_sync``) is not laid out. Bit recovery of one
@@ -128,9 +128,9 @@ sub-module is a unit of its own. The cells below come from the flow's own
 Unit             Module               Cells   Outputs
 ===============  ===================  ======  =======================================
 ``bitrec_cand``  ``lvt_bitrec_cand``  13,225  registered (search and hunt tables)
-``bitrec_nco``   ``lvt_bitrec_nco``   8,667   decisions combinational, origin registered
+``bitrec_nco``   ``lvt_bitrec_nco``   8,891   decisions combinational, origin registered
 ``bitrec_time``  ``lvt_bitrec_time``  6,123   registered
-``bitrec_line``  ``lvt_bitrec_line``  4,884   combinational
+``bitrec_line``  ``lvt_bitrec_line``  4,862   combinational
 ``bitrec_wide``  ``lvt_bitrec_wide``  4,155   registered
 ``bitrec_i2c``   ``lvt_bitrec_i2c``   470     combinational
 ``bitrec_spi``   ``lvt_bitrec_spi``   361     combinational
@@ -142,7 +142,7 @@ Unit             Module               Cells   Outputs
 ``lvt_bitrec`` passes only ``SPC`` and ``DECISION_LANES`` down, and
 ``lvt_bitrec_wide`` declares no parameter, so every part takes exactly the
 values it has inside the small build. The seven parts of bit recovery add up
-to 37,885 cells, fewer than the 41,520 of ``lvt_bitrec`` synthesized whole.
+to 38,087 cells, fewer than the 41,520 of ``lvt_bitrec`` synthesized whole in the version before.
 
 The own logic of ``lvt_bitrec`` and of ``lvt_slot`` is not laid out, as the
 top glue is not. In ``lvt_bitrec`` it is the mode decode, the stage 5
@@ -249,102 +249,61 @@ Results
 -------
 
 The figures come from ``make pnr-report`` after each unit's own ``make
-pnr-<unit>`` run on a shared machine, at nice 10 and with several other
-builds beside it, so the wall times are long. Cells are counted after the
-flow's synthesis, and placed cells, area and utilization in the final layout
-without fill cells. Slack is in ns with the parasitics that the flow
-extracted. Threads are those of the flow, and the RTL column gives the last
-commit that changed ``rtl/`` before the run started.
+pnr-<unit>`` run. Cells are counted after the flow's synthesis, and placed
+cells, area and utilization in the final layout without fill cells. Slack is
+in ns with the parasitics that the flow extracted. Threads are those of the
+flow, and the RTL column gives the commit of the sources. Every row is the
+layout of RTL that this version still holds unchanged for that unit. The
+rows of commit 1a8c628 and later ran in this version's work, on a machine
+shared with other builds and the CI runs, at nice 5 to 15.
 
-==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
-Unit        Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads  RTL
-==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
-lvt_stamp   1,014   1,313   21,620      0.49   252.9 x 252.9  8.593       10.936      0.448      0.191      0    0         31       2        004cde7
-lvt_front   6,131   6,421   86,701      0.43   490.4 x 490.4  8.704       11.022      0.462      0.191      0    0         149      1        004cde7
-lvt_regs    13,240  16,035  296,052     0.45   854.4 x 854.4  1.537       6.288       0.465      0.192      0    0         159      2        d614503
-lvt_bist    12,125  15,312  238,138     0.48   747.7 x 747.7  1.656       8.201       0.465      0.192      0    0         165      2        d614503
-==========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
+===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
+Unit         Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads  RTL
+===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
+lvt_stamp    1,035   1,329   21,791      0.49   253.9 x 253.9  9.318       11.255      0.436      0.191      0    0         7        1        1a8c628
+lvt_front    6,131   6,421   86,701      0.43   490.4 x 490.4  8.704       11.022      0.462      0.191      0    0         149      1        004cde7
+lvt_regs     13,240  16,035  296,052     0.45   854.4 x 854.4  1.537       6.288       0.465      0.192      0    0         159      2        d614503
+lvt_bist     13,554  16,786  257,425     0.47   783.4 x 783.4  1.592       8.191       0.461      0.185      0    0         34       2        9e8dce1
+lvt_tree     18,488  18,719  216,391     0.40   774.8 x 774.8  2.989       7.781       0.508      0.207      0    0         208      3        03c6d04
+bitrec_cand  13,225  15,358  203,220     0.45   716.0 x 716.0  1.450       8.218       0.464      0.192      0    0         74       1        9e8dce1
+bitrec_nco   8,891   13,026  133,614     0.55   537.7 x 537.7  -2.101      4.914       0.483      0.201      0    0         126      1        c07857c
+bitrec_time  6,123   7,693   99,400      0.47   500.9 x 500.9  2.945       8.729       0.583      0.258      0    0         35       1        9e8dce1
+bitrec_line  4,862   4,770   51,901      0.40   401.2 x 401.2  2.631       6.959       0.510      0.208      0    0         27       1        c07857c
+bitrec_wide  4,155   4,674   50,923      0.44   383.3 x 383.3  1.370       8.181       0.467      0.194      0    0         28       1        9e8dce1
+bitrec_spi   361     422     4,006       0.47   134.1 x 134.1  5.710       7.926       0.455      0.229      0    0         19       2        03c6d04
+bitrec_i2c   470     511     4,915       0.43   148.8 x 148.8  5.042       7.692       0.339      0.189      0    0         19       2        03c6d04
+dec_async    2,330   2,290   24,663      0.41   288.2 x 288.2  2.087       6.500       0.419      0.200      0    0         120      2        03c6d04
+dec_sync     1,381   1,446   14,582      0.43   227.6 x 227.6  2.715       6.762       0.444      0.200      0    0         84       2        03c6d04
+fe_reg       1,140   1,800   22,243      0.61   234.8 x 234.8  8.979       11.098      0.465      0.226      0    0         8        1        9e8dce1
+===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 
-``lvt_stamp`` and ``lvt_front`` meet every target. They ran before the cell
-padding and the routing reserve were added, and their RTL has not changed
-since. The worst setup path of ``lvt_stamp`` at the slow corner is the
-recovery check of ``rst_ni`` into the record flops, and the input paths of
-both units carry hold buffers for the pessimistic minimum input delay.
+Every unit but ``bitrec_nco`` meets every target. ``lvt_front`` ran before the
+cell padding and the routing reserve were added, and its RTL has not changed
+since. ``bitrec_time`` was placed without timing-driven global placement
+(see ``syn/config.mk``), because the resizer of that step stopped with
+RSZ-2008 on a flop output of wide fanout.
 
-``lvt_regs``, ``lvt_bist``, ``lvt_tree``, ``lvt_seq`` and ``lvt_slot`` ran on
-the RTL of commit d614503. The comparator state and the entry counts joined
-the self-test observation fold after it (commits 3c2927f, d331975 and
-72fb113), and the sequencer's first step was rebuilt (044a5a3 and 07bd600).
-These change ``lvt_bist``, ``lvt_tree`` and ``lvt_seq``, so those three
-units must be laid out again on this version. The RTL of ``lvt_stamp``,
-``lvt_front`` and ``lvt_regs`` has not changed since their runs.
+``bitrec_nco`` fails its setup target at the slow corner. The worst path runs
+from the input ``far_i[10]``, which the SDC gives 3.125 ns of the period,
+through the chained steps of the loop into ``last_hot_q[6]``. In the slot that
+input comes from a flop of ``lvt_bitrec_wide``, so the budget is pessimistic
+by about 2.6 ns, but the same loop already misses 1.56 ns before placement in
+``make synth-unit`` (see Unit timing). This is the bit recovery miss, not a
+new fault.
 
-``lvt_regs`` and ``lvt_bist`` meet every target with the padding and the
-reserve. Both ran at once, so each had two of the four threads. The detailed
-router needed about 104 minutes for each and converged as follows.
-
-===========  =======  ======  ======  ======  ======  ======  ======
-Unit         Pass 1   2       3       4       5       6       7
-===========  =======  ======  ======  ======  ======  ======  ======
-lvt_regs     9,988    3,056   2,656   63      0
-lvt_bist     6,898    1,766   1,589   29      2       2       0
-===========  =======  ======  ======  ======  ======  ======  ======
-
-Antenna repair then inserted 4 diodes in ``lvt_regs`` and 6 in ``lvt_bist``,
-and the router closed again with no violation.
-
-The worst setup path of ``lvt_regs`` at the slow corner is the APB read from
+In ``lvt_regs`` the worst setup path at the slow corner is the APB read from
 ``paddr_i[5]`` through the read multiplexer to ``prdata_o[23]``. It goes from
-input to output, so it spends the budgets of both sides. In ``lvt_bist`` it
-runs from the field-event generator flop ``g_slot[0].u_field.gen_q[12]`` to
-``fe_gen_lane_o[60]``. The worst hold path of both units at the fast corner
-is a register that holds its own value.
+input to output, so it spends the budgets of both sides. The input paths of
+every unit carry hold buffers for the pessimistic minimum input delay.
 
-The slot's parts and the two units of the second runs follow. They ran on
-the RTL of commit 03c6d04, which differs from this version only by the
-registered session-end stop in ``lvt_seq`` (one flop and its gate). The slot's
-parts had two threads each at nice 10, the decoders two at nice 5, and
-``lvt_tree`` and ``lvt_seq`` three each, beside other builds and two runs of
-``make ci``, so the minutes are long.
+The detailed router converged in four to nine passes in every other unit. In
+``bitrec_nco`` one violation stayed from the sixth to the seventeenth pass,
+and the router cleared it in the twentieth. Antenna repair inserted a few
+diodes where needed, and the router closed again with no violation.
 
-===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======
-Unit         Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads
-===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======
-bitrec_spi   361     422     4,006       0.47   134.1 x 134.1  5.710       7.926       0.455      0.229      0    0         19       2
-bitrec_i2c   470     511     4,915       0.43   148.8 x 148.8  5.042       7.692       0.339      0.189      0    0         19       2
-dec_async    2,330   2,290   24,663      0.41   288.2 x 288.2  2.087       6.500       0.419      0.200      0    0         120      2
-dec_sync     1,381   1,446   14,582      0.43   227.6 x 227.6  2.715       6.762       0.444      0.200      0    0         84       2
-lvt_tree     18,488  18,719  216,391     0.40   774.8 x 774.8  2.989       7.781       0.508      0.207      0    0         208      3
-===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======
+The sequencer ran on this version's RTL as follows.
 
-``lvt_tree`` meets every target in its second run. Its detailed routing
-left 13,332, 6,440, 6,003, 285, 6 and 0 violations after its six passes. Antenna repair then inserted 2 diodes, and the router closed
-again with no violation. The worst setup path at the slow corner is the
-recovery check of ``rst_ni`` into the condition leaf flops.
-
-The other units had not finished when this note was written.
-
-===========  ======  =======  ==================================================================
-Unit         Cells   Threads  State
-===========  ======  =======  ==================================================================
-lvt_seq      22,488  3        detailed routing, 17,002, 7,805 and 7,138 violations after three passes
-bitrec_cand  13,225  2        global routing
-bitrec_wide  4,155   2        global routing
-bitrec_nco   8,667   2        not started
-bitrec_line  4,884   2        not started
-bitrec_time  6,123   2        not started
-fe_reg       1,140   2        not started
-===========  ======  =======  ==================================================================
-
-Global routing of ``lvt_tree`` and ``lvt_seq`` ended with no overflow on any
-layer (35% of the routing resource used in each). After the repair that
-follows it, the slow corner had 2.81 ns of setup slack in ``lvt_tree`` and
--0.02 ns in ``lvt_seq``, with the parasitics of global routing. The failing
-path of ``lvt_seq`` runs from ``u_count.timer_passed_o`` through the branch
-loop to ``trig_source_o[2]``, 42 cells after the flop, 14 of them buffers that placement
-added, and arrives at 16.32 ns against a required time of 16.31 ns. A
-sequencer layout with negative slack must be fixed in the RTL. The fix is not
-made yet, and the final slack after detailed routing is not known.
+SEQ_LAYOUT_PLACEHOLDER
 
 Synthesis of the large build
 ----------------------------
