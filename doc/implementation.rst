@@ -363,7 +363,7 @@ flow's own synthesis (``PNR_UNIT=small``, synthesis only), with the kit's cell
 models and ``-gno-specify``. The units were laid out separately and no
 netlist of the whole top comes out of layout, so this is the closest netlist
 to what was laid out: the same flow, configuration and constraints. The
-netlist of RTL 6549953 has 260,882 cells, of which 136,051 are
+netlist of RTL 08879d7 has 260,013 cells, of which 135,575 are
 ``sg13g2_buf_1`` that the flow puts on pass-through wires between flattened
 units and removes again at floorplan. Every flop starts unknown. Synthesis
 takes about 10 minutes, and the Icarus build and run about 45 seconds.
@@ -400,8 +400,8 @@ from its own stimulus and the specification:
 - The trigger history is read again, ``REARM_TS_LO`` and ``REARM_TS_HI`` must
   hold the last timestamp plus 8, and exactly 10 records must have left.
 
-The run on the RTL of commit 6549953 passed with all 10 records in 483
-clocks. On the RTL of 9e8dce1, whose netlist sign-extends the carried
+The run on the RTL of commit 08879d7, which this version holds, passed with
+all 10 records in 483 clocks. On the RTL of 9e8dce1, whose netlist sign-extends the carried
 bit-recovery positions, frame 2 of the first arming (start edge at position
 5) gave no record and no later frame gave one, so 1 of the 10 records left.
 Two faults planted in copies of the netlist of 004cde7 were caught: the
@@ -415,38 +415,25 @@ What was run
 ======================  =======  =========================================================
 Run                     RTL      Result
 ======================  =======  =========================================================
-``make synth-small``    3bb1b59  127,182 cells, 1.799 ns setup slack, met
-``make synth-unit``     mixed    ``lvt_slot`` -0.990 ns, the other units meet 1.56 ns
+``make synth-small``    08879d7  127,528 cells, 2.678 ns setup slack, met
+``make synth-unit``     mixed    ``lvt_slot`` -0.887 ns, the other units meet 1.56 ns
 ``make synth``          004cde7  -0.387 ns in ``lvt_bitrec`` (loop before the rebuild)
-``make synth``          earlier  -3.054 ns from ``penable_i`` (version before this one)
-``make pnr-stamp``      004cde7  pass
-``make pnr-front``      004cde7  pass
-``make pnr-regs``       d614503  pass
-``make pnr-bist``       d614503  pass
-``make pnr-tree``       d614503  stopped in global routing
-``make pnr-seq``        d614503  stopped in global routing
-``make pnr-slot``       d614503  47,103 cells, over the limit
-``make pnr-tree``       03c6d04  second run, pass, 2.989 ns setup slack at the slow corner
-``make pnr-seq``        03c6d04  second run, unfinished, -0.02 ns after global routing
-``make pnr``, slot      03c6d04  ``bitrec_spi``, ``bitrec_i2c``, ``dec_async``, ``dec_sync`` pass, six parts unfinished
-``make gls``            004cde7  pass, two records
+``make synth``          earlier  -3.054 ns from ``penable_i``
+``make pnr-<unit>``     mixed    the table under Results, every unit and part but
+                                 ``bitrec_nco`` pass
 ``make gls``            9e8dce1  fail, 1 of 10 records (carried positions sign-extended)
-``make gls``            6549953  pass, 10 records in 483 clocks
+``make gls``            08879d7  pass, 10 records in 483 clocks
 ======================  =======  =========================================================
 
 The following were not run:
 
 - ``make synth`` on this version's RTL.
-- Layout of ``lvt_bist`` on this version's RTL, and a finished layout of
-  ``lvt_seq`` or of six of the slot's ten parts (``bitrec_cand``,
-  ``bitrec_nco``, ``bitrec_time``, ``bitrec_line``, ``bitrec_wide`` and
-  ``fe_reg``) on any version.
 - KLayout DRC and LVS of the layouts. The router's own DRC is the only
   physical check.
 - The own logic of ``lvt_bitrec`` and ``lvt_slot`` is not laid out.
-- ``lvt_stamp`` and ``lvt_front`` were not laid out again with the cell
-  padding and the routing reserve.
-- The top level glue of the small build (``lvt_top``, 1,299 cells, and
+- ``lvt_front`` was not laid out again with the cell padding and the routing
+  reserve.
+- The top level glue of the small build (``lvt_top``, 1,301 cells, and
   ``lvt_rst_sync``) is not laid out, and no layout of the whole small top
   exists. Paths across units are timed only before placement, by ``make
   synth-small``.
