@@ -97,16 +97,15 @@ against the reference model.
 | Line and branch coverage of `rtl/` | 90% each, every cover bin hit | 99.6% of lines and 99.2% of branches over 193 unit and top-level runs (the 2,500-frame random runs do not measure), 142 of 142 bins hit | `make coverage`, `make ci` |
 | Formal proofs at small sizes | every proof passes | 5 of 5 (3 unbounded, 2 bounded at depths 7 and 8) | `make formal`, `make ci` |
 | Mutants | every one killed or proved equivalent | 41 killed, 0 survived, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows, in one `make ci` of this version | `make mutants`, `make ci` |
-| Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks, uniform sample | at least 90% | 63.9% of a sample of 8,192 of this version's 782,873 collapsed faults (95% interval 62.8% to 64.9%), `lvt_seq` 65.0%, `lvt_tree` 62.0%, missed | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"` |
-| Self-test stuck-at coverage, every collapsed fault | at least 90% | 61.9% of 701,121 faults on the version before this one, missed. The full run was not made on this version | `make bist-coverage` |
+| Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks, uniform sample | at least 90% | 63.6% of a sample of 8,192 of this version's 782,949 collapsed faults (95% interval 62.6% to 64.6%), `lvt_seq` 64.4%, `lvt_tree` 62.2%, missed | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"` |
+| Self-test stuck-at coverage, every collapsed fault | at least 90% | 61.9% of 701,121 faults on an earlier version, missed. The full run was not made on this version | `make bist-coverage` |
 | 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | -0.887 ns in `lvt_slot` (bit recovery), missed. `lvt_seq` has 2.022 ns, and every other unit in the implementation note's table meets it | `make synth-unit` |
 | 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on an earlier version, missed. That path has since been cut, and the build was not run again | `make synth` |
-| 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 1.799 ns (bit recovery loop), met. The version before had -0.845 ns from `paddr_i[6]` into the bit recovery tables | `make synth-small` |
-| Layout of `lvt_stamp`, `lvt_front`, `lvt_regs` and `lvt_bist`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner). `lvt_bist` ran on the RTL before this version's comparator observation points | `make pnr`, `make pnr-report` |
-| Layout of `lvt_tree`, small build | as above | pass in its second run, 18,488 cells, 2.989 ns of setup slack at the slow corner | `make pnr-tree` |
+| 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 2.678 ns (slot restart into the bit recovery tables), met | `make synth-small` |
+| Layout of `lvt_stamp`, `lvt_front`, `lvt_regs`, `lvt_bist` and `lvt_tree`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner), each on RTL that this version holds unchanged | `make pnr`, `make pnr-report` |
 | Layout of `lvt_seq`, small build | as above | not finished in its second run. After global routing (no overflow) the slow corner had -0.02 ns of setup slack, missed, and detailed routing had not converged when this table was written | `make pnr-seq` |
-| Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | `bitrec_spi`, `bitrec_i2c`, `dec_async` and `dec_sync` pass, least setup slack 2.087 ns (`dec_async`, slow corner). The other six parts are not finished | `make pnr` |
-| Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes, 10 records checked in 483 clocks, nine of them from frames whose decisions are carried into the upper half of the next word (RTL of 724d4bb, which differs from this version only by an epoch check in the slot controllers) | `make gls` |
+| Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | nine parts pass, least setup slack 1.370 ns (`bitrec_wide`, slow corner). `bitrec_nco` has -2.101 ns of setup slack at the slow corner, missed (the bit recovery loop) | `make pnr` |
+| Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes on this version's RTL, 10 records checked in 483 clocks, nine of them from frames whose decisions are carried into the upper half of the next word. The netlist of the version before gave 1 of the 10 | `make gls` |
 | CI wall time, 8 jobs | half an hour | 3,000 s (10,366 s of CPU) from `.ci/run` on a clean clone, with two layouts running beside it, missed | `make ci` |
 | CI wall time, 2 cores | well inside the 120-minute limit of `.ci/run` | not measured on this version. Its CPU alone needs 86 minutes on 2 free cores, plus the solver time of the random runs. A 2-core run of the version before, beside two layouts, was stopped after 94 minutes at about half its jobs | `make ci JOBS=2` |
 
@@ -148,17 +147,18 @@ protocol and build measures coverage in their place.
 Each line is a missed target, a test or check that fails, or a feature not
 built yet, with its reason.
 
-- Bit recovery misses 64 MHz, with -0.990 ns in `lvt_slot` and 46,252 cells
-  of bit recovery per slot against 1.56 ns and 20,000 cells. Each of the
-  three chained table picks still compares 8-bit positions against the
-  resync bounds.
+- Bit recovery misses 64 MHz, with -0.887 ns in `lvt_slot` and 45,987 cells
+  of bit recovery per slot against 1.56 ns and 20,000 cells (`make
+  synth-unit`). Each of the three chained table picks still compares 8-bit
+  positions against the resync bounds. The layout of `bitrec_nco` has
+  -2.101 ns of setup slack at the slow corner on the same loop (`make
+  pnr-bitrec_nco`), so no layout of bit recovery meets the clock.
 - The whole large build missed 64 MHz on a path from `penable_i` into the
-  bit recovery tables (`make synth`, version before this one). The
-  DISARM that ends a self-test session stopped the slots in the clock of
-  the write. The stop is now registered, and `make synth-small` finds no
-  path from an APB input into a slot, but `make synth` was not run again
-  because it takes about two hours of one core. Its worst path will then be
-  the bit recovery loop of the item above.
+  bit recovery tables (`make synth`, an earlier version). The DISARM that
+  ends a self-test session stopped the slots in the clock of the write. The
+  stop is now registered, but `make synth` was not run again because it
+  takes about two hours of one core. Its worst path will then be the bit
+  recovery loop of the item above.
 - The self-test misses its 90% stuck-at target. About half of the
   comparators of a random period select a field that no generated lane
   carries, and the counters and timers have no control points inside them.
@@ -170,12 +170,16 @@ built yet, with its reason.
   `trig_source_o[2]` (42 cells, 14 of them placement buffers). A sequencer
   layout with negative slack has to be fixed in the RTL, and that fix is not
   made yet.
-- The slot is laid out as ten parts, because bit recovery alone has 41,520
-  cells. Six parts have not finished, the own logic of `lvt_bitrec` and
+- The slot is laid out as ten parts, because bit recovery alone is over the
+  40,000 cells of one layout run. The own logic of `lvt_bitrec` and
   `lvt_slot` (825 cells) is not laid out, and the unregistered boundaries
   between the parts are timed only against the budgets of `syn/pnr.sdc`.
-- The `lvt_bist` layout predates this version's comparator observation
-  points, so it must be run again.
+- The top-level glue of the small build (`lvt_top`, 1,301 cells, with this
+  version's registered `sample_ready_o`) is not laid out, because the whole
+  small top has 127,528 cells. It is timed only before placement, by
+  `make synth-small`.
+- The `lvt_front` layout ran before the cell padding and the routing
+  reserve of `syn/config.mk`. Its RTL has not changed since.
 - KLayout DRC and LVS were not run. The router's own DRC is the only
   physical check.
 - Each unit's layout times its ports against the budget of `syn/pnr.sdc`
@@ -190,8 +194,8 @@ built yet, with its reason.
 - The formal proofs see the sequencer state only as the encoded `state_o`,
   so "one state at a time" is proven only as far as that port shows it.
   The re-arm after event holdoff, the `CAN_ID` and `I2C_ADDR` formats, error and
-  marker comparators, self-test sessions and two commits in flight are
-  outside the proofs.
+  marker comparators, self-test sessions, two commits in flight and the slot
+  controller outputs are outside the proofs.
 - Two mutant rows are waived (m39 and m58), because both read as equivalent
   but neither was proved. Their reasons are in `dv/mutants/waived.tsv`.
 - 15 mutant rows have lost their line to rewrites. They stay in the table,
@@ -212,6 +216,10 @@ built yet, with its reason.
 - The top-level tests of `make test` reach 65,536 samples per bit. Frames at
   exactly 2^24 run only in the bit recovery unit test and in
   `make test-long`.
+- The top-level testbench checks the rise of `sample_ready_o` after a
+  self-test session only at its `BIST_STATUS` polls, which are 6 to over 100
+  clocks apart, so a rise that misses the session end by less than the time
+  to the nearest poll is not caught.
 - The top-level testbench does not model write-1-to-clear writes to
   `ERROR`, so a test that clears it must call the model's `clear_errors`
   itself, or its final `OVERRUN` check compares against a stale bit.
