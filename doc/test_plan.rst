@@ -740,12 +740,14 @@ workers. These runs were made on the shared machine.
 ===============================================  ===========  ====  ========  ========
 Run                                              Faults       Jobs  Wall (s)  CPU (s)
 ===============================================  ===========  ====  ========  ========
-every fault, version before this one             701,121      3     6,667     8,130
-sample, this version, with the kernel check      8,192        3     416
+every fault, an earlier version                  701,121      3     6,667     8,130
+sample, this version, with the kernel check      8,192        2     187       66
 ===============================================  ===========  ====  ========  ========
 
-The full run was made at a load average of 13 to 30. No CPU time was kept
-for the sample run.
+The full run was made at a load average of 13 to 30, and the sample run of
+this version beside a CI run and two layouts. Its row gives the fault
+simulation alone. The netlist, the RTL stream and the kernel checks before
+it were not timed.
 
 A fault on a wire from a unit port to a wrapper gate has no named cell on
 either end. Its unit comes from the wire name, and a fault that still maps
@@ -762,13 +764,14 @@ Version                                              Faults simulated   Total  9
 before the test points                               sample of 8,192    37.3%
 first round of test points and mask sets             sample of 8,192    62.3%  61.2% to 63.3%   64.2%    59.9%
 the same                                             all 701,121        61.9%
-comparator state and entry counts added (this one)   sample of 8,192    63.9%  62.8% to 64.9%   65.0%    62.0%
+comparator state and entry counts added               sample of 8,192    63.9%  62.8% to 64.9%   65.0%    62.0%
+slot controller mends (this one)                     sample of 8,192    63.6%  62.6% to 64.6%   64.4%    62.2%
 ===================================================  =================  =====  ===============  =======  ========
 
-The sample of this version is drawn from its 782,873 collapsed faults. The
+The sample of this version is drawn from its 782,949 collapsed faults. The
 full run of this version was not made.
 
-The full run of the version before detected 433,994 of 701,121 faults, at
+The full run of an earlier version detected 433,994 of 701,121 faults, at
 86 faults per CPU second. Its last step, the check that every fault belongs
 to ``lvt_tree`` or ``lvt_seq``, failed on the wires from unit ports to
 wrapper gates, so it printed figures per instance rather than per unit
