@@ -254,14 +254,15 @@ cells, area and utilization in the final layout without fill cells. Slack is
 in ns with the parasitics that the flow extracted. Threads are those of the
 flow, and the RTL column gives the commit of the sources. Every row is the
 layout of RTL that this version still holds unchanged for that unit. The
-rows of commit 1a8c628 and later ran in this version's work, on a machine
-shared with other builds and the CI runs, at nice 5 to 15.
+rows of commits d614503 and 03c6d04 are from earlier work, and the others ran
+in this version's work, on a machine shared with other builds and the CI
+runs, at nice 5 to 15.
 
 ===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 Unit         Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads  RTL
 ===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 lvt_stamp    1,035   1,329   21,791      0.49   253.9 x 253.9  9.318       11.255      0.436      0.191      0    0         7        1        1a8c628
-lvt_front    6,131   6,421   86,701      0.43   490.4 x 490.4  8.704       11.022      0.462      0.191      0    0         149      1        004cde7
+lvt_front    6,131   6,434   86,808      0.43   490.4 x 490.4  8.301       10.826      0.464      0.192      0    0         59       1        9e8dce1
 lvt_regs     13,240  16,035  296,052     0.45   854.4 x 854.4  1.537       6.288       0.465      0.192      0    0         159      2        d614503
 lvt_bist     13,554  16,786  257,425     0.47   783.4 x 783.4  1.592       8.191       0.461      0.185      0    0         34       2        9e8dce1
 lvt_tree     18,488  18,719  216,391     0.40   774.8 x 774.8  2.989       7.781       0.508      0.207      0    0         208      3        03c6d04
@@ -277,9 +278,7 @@ dec_sync     1,381   1,446   14,582      0.43   227.6 x 227.6  2.715       6.762
 fe_reg       1,140   1,800   22,243      0.61   234.8 x 234.8  8.979       11.098      0.465      0.226      0    0         8        1        9e8dce1
 ===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 
-Every unit but ``bitrec_nco`` meets every target. ``lvt_front`` ran before the
-cell padding and the routing reserve were added, and its RTL has not changed
-since. ``bitrec_time`` was placed without timing-driven global placement
+Every unit but ``bitrec_nco`` meets every target. ``bitrec_time`` was placed without timing-driven global placement
 (see ``syn/config.mk``), because the resizer of that step stopped with
 RSZ-2008 on a flop output of wide fanout.
 
@@ -431,8 +430,6 @@ The following were not run:
 - KLayout DRC and LVS of the layouts. The router's own DRC is the only
   physical check.
 - The own logic of ``lvt_bitrec`` and ``lvt_slot`` is not laid out.
-- ``lvt_front`` was not laid out again with the cell padding and the routing
-  reserve.
 - The top level glue of the small build (``lvt_top``, 1,301 cells, and
   ``lvt_rst_sync``) is not laid out, and no layout of the whole small top
   exists. Paths across units are timed only before placement, by ``make

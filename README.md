@@ -178,8 +178,6 @@ built yet, with its reason.
   version's registered `sample_ready_o`) is not laid out, because the whole
   small top has 127,528 cells. It is timed only before placement, by
   `make synth-small`.
-- The `lvt_front` layout ran before the cell padding and the routing
-  reserve of `syn/config.mk`. Its RTL has not changed since.
 - KLayout DRC and LVS were not run. The router's own DRC is the only
   physical check.
 - Each unit's layout times its ports against the budget of `syn/pnr.sdc`
