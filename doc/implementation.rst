@@ -300,9 +300,18 @@ The detailed router converged in four to nine passes in every other unit. In
 and the router cleared it in the twentieth. Antenna repair inserted a few
 diodes where needed, and the router closed again with no violation.
 
-The sequencer ran on this version's RTL as follows.
-
-SEQ_LAYOUT_PLACEHOLDER
+The layout of ``lvt_seq`` on this version's RTL (22,019 cells after synthesis)
+has not finished. Its first run, with three threads,
+placed and routed globally with no overflow, and after the repair that
+follows global routing the slow corner had 0.125 ns of setup slack and the
+fast corner 0.202 ns of hold slack, with the parasitics of global routing.
+Antenna repair then inserted 136 diodes, and the incremental global routing
+after it stopped with GRT-0232 (routing congestion too high). A second run
+with two threads was started from the beginning and had not finished when
+this note was written. A run of the RTL before the last slot controller
+change (commit 724d4bb, one comparator more in each slot controller) had
+0.029 ns of setup slack after global routing, got past antenna repair, and
+was stopped in detailed routing when that change came.
 
 Synthesis of the large build
 ----------------------------
@@ -420,6 +429,9 @@ Run                     RTL      Result
 ``make synth``          earlier  -3.054 ns from ``penable_i``
 ``make pnr-<unit>``     mixed    the table under Results, every unit and part but
                                  ``bitrec_nco`` pass
+``make pnr-seq``        08879d7  stopped with GRT-0232 after antenna repair,
+                                 0.125 ns after global routing; a second run
+                                 unfinished
 ``make gls``            9e8dce1  fail, 1 of 10 records (carried positions sign-extended)
 ``make gls``            08879d7  pass, 10 records in 483 clocks
 ======================  =======  =========================================================
@@ -427,6 +439,7 @@ Run                     RTL      Result
 The following were not run:
 
 - ``make synth`` on this version's RTL.
+- A finished layout of ``lvt_seq`` on this version's RTL.
 - KLayout DRC and LVS of the layouts. The router's own DRC is the only
   physical check.
 - The own logic of ``lvt_bitrec`` and ``lvt_slot`` is not laid out.

@@ -103,7 +103,7 @@ against the reference model.
 | 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on an earlier version, missed. That path has since been cut, and the build was not run again | `make synth` |
 | 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 2.678 ns (slot restart into the bit recovery tables), met | `make synth-small` |
 | Layout of `lvt_stamp`, `lvt_front`, `lvt_regs`, `lvt_bist` and `lvt_tree`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner), each on RTL that this version holds unchanged | `make pnr`, `make pnr-report` |
-| Layout of `lvt_seq`, small build | as above | not finished in its second run. After global routing (no overflow) the slow corner had -0.02 ns of setup slack, missed, and detailed routing had not converged when this table was written | `make pnr-seq` |
+| Layout of `lvt_seq`, small build | as above | not finished on this version's RTL. After global routing (no overflow) the slow corner had 0.125 ns of setup slack, and the incremental routing after antenna repair then stopped on congestion (GRT-0232). A second run had not finished when this table was written | `make pnr-seq` |
 | Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | nine parts pass, least setup slack 1.370 ns (`bitrec_wide`, slow corner). `bitrec_nco` has -2.101 ns of setup slack at the slow corner, missed (the bit recovery loop) | `make pnr` |
 | Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes on this version's RTL, 10 records checked in 483 clocks, nine of them from frames whose decisions are carried into the upper half of the next word. The netlist of the version before gave 1 of the 10 | `make gls` |
 | CI wall time, 8 jobs | half an hour | 3,000 s (10,366 s of CPU) from `.ci/run` on a clean clone, with two layouts running beside it, missed | `make ci` |
@@ -162,14 +162,14 @@ built yet, with its reason.
 - The self-test misses its 90% stuck-at target. About half of the
   comparators of a random period select a field that no generated lane
   carries, and the counters and timers have no control points inside them.
-- The layout of `lvt_seq` is not finished. Its second run got through
-  global routing but had not converged in detailed routing when this README
-  was written.
-- The `lvt_seq` layout has -0.02 ns of setup slack at the slow corner after
-  global routing, on the branch loop from `u_count.timer_passed_o` to
-  `trig_source_o[2]` (42 cells, 14 of them placement buffers). A sequencer
-  layout with negative slack has to be fixed in the RTL, and that fix is not
-  made yet.
+- No layout of `lvt_seq` has finished. On this version's RTL the first run
+  had 0.125 ns of setup slack at the slow corner after global routing, and
+  the incremental global routing after antenna repair (136 diodes) stopped
+  with GRT-0232, routing congestion too high. A second run was started and
+  had not finished when this README was written. With 0.125 ns after global
+  routing, and -0.02 ns in an earlier version's run, the sequencer has no
+  margin left for detailed routing, so its branch loop may still need an
+  RTL fix.
 - The slot is laid out as ten parts, because bit recovery alone is over the
   40,000 cells of one layout run. The own logic of `lvt_bitrec` and
   `lvt_slot` (825 cells) is not laid out, and the unregistered boundaries
