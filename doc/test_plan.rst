@@ -987,7 +987,7 @@ branches in total, on a covergroup bin with no hit, on a run that left no
 coverage file, on a suite without any file, on a line of a coverage file that
 it cannot parse, and on an exclusion that matches no source line.
 
-The ``make ci`` of this version, over 190 unit and top-level runs, gave
+The ``make ci`` of this version, over 209 unit and top-level runs, gave
 99.6% of lines and 99.2% of branches, with 142 of 142 covergroup bins hit.
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``. Each names the file,
@@ -1199,24 +1199,38 @@ minutes.
 Run                             Jobs        Wall (s)   CPU (s)   Load         Result
 ==============================  ==========  =========  ========  ===========  ==================================
 earlier version                 8           4,098      14,397    12 to 20     complete
-version before, ``.ci/run``     8           3,458      15,278    9 to 27      complete, clean clone
+earlier version, ``.ci/run``    8           3,458      15,278    9 to 27      complete, clean clone
 earlier version, fresh clone    8                                14.7 to 30   stopped unfinished
 earlier version, 2 cores        2                                14.7 to 30   stopped unfinished after 16 min
-version before, 2 cores         2                                15 to 25     stopped unfinished after 94 min
-this version, ``.ci/run``       8           3,120      10,504    15 to 22     one new run failed (known list)
-this version, ``.ci/run``       8           3,000      10,366    14 to 22     complete, clean clone
+earlier version, 2 cores        2                                15 to 25     stopped unfinished after 94 min
+version before, ``.ci/run``     8           3,000      10,366    14 to 22     complete, clean clone
+this version, ``.ci/run``       8           917        4,940     12 at end    one new run failed (testbench)
+this version, ``.ci/run``       6 (cores)   1,206      4,814     8 to 13      complete, clean clone
+this version, 2 cores           2                                8 to 13      TWO_CORE_ROW
 ==============================  ==========  =========  ========  ===========  ==================================
 
-The 3,458 s run of the version before missed the half-hour aim by almost a
+The runs of this version were ``.ci/run`` on clean clones with an empty
+HOME. The first, with 8 jobs beside a layout, a synthesis, a fault sample
+and the netlist test, failed one new top-level run (``flush_rearm`` small 816) on a testbench
+check that read a BIST_STATUS reply before the clock's own port sample. The
+check was mended and the second run passed every job. It was pinned to six
+cores with ``taskset -c 2-7``, so ``make ci`` took 6 jobs, while the 2-core
+run below held the other two cores and a layout and the full fault
+simulation ran at low priority beside both. Its CPU time is under half of
+that of the version before, at a lower load, and we did not look into the
+cause. The 2-core run was ``.ci/run`` on another clean
+clone, pinned with ``taskset -c 0,1``.
+
+The 3,458 s run of an earlier version missed the half-hour aim by almost a
 factor of two. On 2 free cores its CPU time alone needed at least 7,640 s
 (127 minutes), and the
 solver time of the random runs comes on top, so a 2-core run would pass the
 120-minute limit. That figure is a projection, because no 2-core run has
 finished.
 
-The two runs of this version were ``.ci/run`` on clean clones with an
+The version before had two runs of ``.ci/run`` on clean clones with an
 empty HOME, with two layouts and other builds running beside them. The
-first found the 250-frame ``lin_random`` run of seed 263 in the large build
+first (3,120 s and 10,504 s of CPU) found the 250-frame ``lin_random`` run of seed 263 in the large build
 failing its own record check, and that run moved to the known list. The
 second, on the landed test lists, passed every job. Its top-level runs took
 4,827 s of CPU (user seconds), against 8,803 s in the table above: the
@@ -1227,8 +1241,8 @@ builds took 767 s. The ``bitrec`` suite took 554 s and the mutant jobs
 would take 86 minutes on 2 free cores, before the solver time, so the
 2-core time is still not well inside the limit, and it was not measured.
 
-The second 2-core run was ``.ci/run`` on a clean clone of the version before
-this one (commit 03c6d04) with an empty HOME, pinned to two cores with
+The second 2-core run of an earlier version was ``.ci/run`` on a clean clone
+(commit 03c6d04) with an empty HOME, pinned to two cores with
 ``taskset -c 0,1``, so ``make ci`` took 2 jobs. The other six cores ran two
 layouts and other builds at the same time, so its CPU seconds are inflated by
 the shared caches and memory. After 94 minutes it had built both top-level
