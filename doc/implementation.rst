@@ -307,8 +307,8 @@ follows global routing the slow corner had 0.125 ns of setup slack and the
 fast corner 0.202 ns of hold slack, with the parasitics of global routing.
 Antenna repair then inserted 136 diodes, and the incremental global routing
 after it stopped with GRT-0232 (routing congestion too high). A second run
-with two threads was started from the beginning and had not finished when
-this note was written. A run of the RTL before the last slot controller
+with two threads, from the beginning, gave the same slack and stopped in the
+same way. A run of the RTL before the last slot controller
 change (commit 724d4bb, one comparator more in each slot controller) had
 0.029 ns of setup slack after global routing, got past antenna repair, and
 was stopped in detailed routing when that change came.
@@ -429,9 +429,8 @@ Run                     RTL      Result
 ``make synth``          earlier  -3.054 ns from ``penable_i``
 ``make pnr-<unit>``     mixed    the table under Results, every unit and part but
                                  ``bitrec_nco`` pass
-``make pnr-seq``        08879d7  stopped with GRT-0232 after antenna repair,
-                                 0.125 ns after global routing; a second run
-                                 unfinished
+``make pnr-seq``        08879d7  two runs, both stopped with GRT-0232 after
+                                 antenna repair, 0.125 ns after global routing
 ``make gls``            9e8dce1  fail, 1 of 10 records (carried positions sign-extended)
 ``make gls``            08879d7  pass, 10 records in 483 clocks
 ======================  =======  =========================================================

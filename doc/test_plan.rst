@@ -742,10 +742,12 @@ Run                                              Faults       Jobs  Wall (s)  CP
 ===============================================  ===========  ====  ========  ========
 every fault, an earlier version                  701,121      3     6,667     8,130
 sample, this version, with the kernel check      8,192        2     187       66
+every fault, this version                        782,949      3     1,039     2,915
 ===============================================  ===========  ====  ========  ========
 
 The full run was made at a load average of 13 to 30, and the sample run of
-this version beside a CI run and two layouts. Its row gives the fault
+this version beside a CI run and two layouts, and the full run of this
+version beside two CI runs and a layout. Their rows give the fault
 simulation alone. The netlist, the RTL stream and the kernel checks before
 it were not timed.
 
@@ -766,10 +768,12 @@ first round of test points and mask sets             sample of 8,192    62.3%  6
 the same                                             all 701,121        61.9%
 comparator state and entry counts added               sample of 8,192    63.9%  62.8% to 64.9%   65.0%    62.0%
 slot controller mends (this one)                     sample of 8,192    63.6%  62.6% to 64.6%   64.4%    62.2%
+the same                                             all 782,949        63.6%                   64.7%    62.0%
 ===================================================  =================  =====  ===============  =======  ========
 
-The sample of this version is drawn from its 782,949 collapsed faults. The
-full run of this version was not made.
+The full run of this version detected 498,302 of its 782,949 collapsed
+faults (64.9% of the 1,689,049 uncollapsed ones), and the sample drawn from
+them agrees with it.
 
 The full run of an earlier version detected 433,994 of 701,121 faults, at
 86 faults per CPU second. Its last step, the check that every fault belongs

@@ -98,12 +98,12 @@ against the reference model.
 | Formal proofs at small sizes | every proof passes | 5 of 5 (3 unbounded, 2 bounded at depths 7 and 8) | `make formal`, `make ci` |
 | Mutants | every one killed or proved equivalent | 41 killed, 0 survived, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows, in one `make ci` of this version | `make mutants`, `make ci` |
 | Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks, uniform sample | at least 90% | 63.6% of a sample of 8,192 of this version's 782,949 collapsed faults (95% interval 62.6% to 64.6%), `lvt_seq` 64.4%, `lvt_tree` 62.2%, missed | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"` |
-| Self-test stuck-at coverage, every collapsed fault | at least 90% | 61.9% of 701,121 faults on an earlier version, missed. The full run was not made on this version | `make bist-coverage` |
+| Self-test stuck-at coverage, every collapsed fault | at least 90% | 63.6% of this version's 782,949 collapsed faults (498,302 detected), `lvt_seq` 64.7%, `lvt_tree` 62.0%, missed, with the undetected faults in `build/bist_coverage/undetected.tsv` | `make bist-coverage` |
 | 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | -0.887 ns in `lvt_slot` (bit recovery), missed. `lvt_seq` has 2.022 ns, and every other unit in the implementation note's table meets it | `make synth-unit` |
 | 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on an earlier version, missed. That path has since been cut, and the build was not run again | `make synth` |
 | 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 2.678 ns (slot restart into the bit recovery tables), met | `make synth-small` |
 | Layout of `lvt_stamp`, `lvt_front`, `lvt_regs`, `lvt_bist` and `lvt_tree`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner), each on RTL that this version holds unchanged | `make pnr`, `make pnr-report` |
-| Layout of `lvt_seq`, small build | as above | not finished on this version's RTL. After global routing (no overflow) the slow corner had 0.125 ns of setup slack, and the incremental routing after antenna repair then stopped on congestion (GRT-0232). A second run had not finished when this table was written | `make pnr-seq` |
+| Layout of `lvt_seq`, small build | as above | failed in two runs on this version's RTL. After global routing (no overflow) the slow corner had 0.125 ns of setup slack, and the incremental routing after antenna repair then stopped on congestion (GRT-0232), missed | `make pnr-seq` |
 | Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | nine parts pass, least setup slack 1.370 ns (`bitrec_wide`, slow corner). `bitrec_nco` has -2.101 ns of setup slack at the slow corner, missed (the bit recovery loop) | `make pnr` |
 | Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes on this version's RTL, 10 records checked in 483 clocks, nine of them from frames whose decisions are carried into the upper half of the next word. The netlist of the version before gave 1 of the 10 | `make gls` |
 | CI wall time | half an hour | 1,206 s with 6 jobs on 6 cores (4,814 s of CPU) from `.ci/run` on a clean clone with an empty HOME, beside a 2-core CI run, a layout and a fault simulation, met | `make ci` |
@@ -162,14 +162,13 @@ built yet, with its reason.
 - The self-test misses its 90% stuck-at target. About half of the
   comparators of a random period select a field that no generated lane
   carries, and the counters and timers have no control points inside them.
-- No layout of `lvt_seq` has finished. On this version's RTL the first run
+- No layout of `lvt_seq` has finished. On this version's RTL two runs
   had 0.125 ns of setup slack at the slow corner after global routing, and
   the incremental global routing after antenna repair (136 diodes) stopped
-  with GRT-0232, routing congestion too high. A second run was started and
-  had not finished when this README was written. With 0.125 ns after global
-  routing, and -0.02 ns in an earlier version's run, the sequencer has no
-  margin left for detailed routing, so its branch loop may still need an
-  RTL fix.
+  both times with GRT-0232, routing congestion too high. With 0.125 ns
+  after global routing, and -0.02 ns in an earlier version's run, the
+  sequencer has no margin left for detailed routing, so its branch loop may
+  still need an RTL fix, and its floorplan more room for the diodes.
 - The slot is laid out as ten parts, because bit recovery alone is over the
   40,000 cells of one layout run. The own logic of `lvt_bitrec` and
   `lvt_slot` (825 cells) is not laid out, and the unregistered boundaries
