@@ -783,7 +783,7 @@ wrapper gates, so it printed figures per instance rather than per unit
 on such wires counted in neither). The unit now comes from the wire name as
 above, and the sample run of this version passed the check.
 
-The largest undetected groups in the sample of this version, as a share of
+The largest undetected groups in the sample of the version before, as a share of
 all faults, are:
 
 =====================================================  =======
