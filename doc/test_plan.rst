@@ -1210,7 +1210,7 @@ earlier version, 2 cores        2                                15 to 25     st
 version before, ``.ci/run``     8           3,000      10,366    14 to 22     complete, clean clone
 this version, ``.ci/run``       8           917        4,940     12 at end    one new run failed (testbench)
 this version, ``.ci/run``       6 (cores)   1,206      4,814     8 to 13      complete, clean clone
-this version, 2 cores           2                                8 to 13      TWO_CORE_ROW
+this version, 2 cores           2           3,219      4,981     2 to 13      complete, clean clone
 ==============================  ==========  =========  ========  ===========  ==================================
 
 The runs of this version were ``.ci/run`` on clean clones with an empty
