@@ -1229,8 +1229,8 @@ The 3,458 s run of an earlier version missed the half-hour aim by almost a
 factor of two. On 2 free cores its CPU time alone needed at least 7,640 s
 (127 minutes), and the
 solver time of the random runs comes on top, so a 2-core run would pass the
-120-minute limit. That figure is a projection, because no 2-core run has
-finished.
+120-minute limit. That figure is a projection, because no 2-core run of
+that version finished. The 2-core run of this version finished in 3,219 s.
 
 The version before had two runs of ``.ci/run`` on clean clones with an
 empty HOME, with two layouts and other builds running beside them. The
