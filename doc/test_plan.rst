@@ -823,7 +823,11 @@ bitrec       every decision and marker to the sample against a per-sample refere
              mid-frame with its idle wait, restarts from the slot controller, UART
              glitches after a stop decision that give false starts or merge into the
              start bit, with three (two) decisions in the stop word and the start and
-             data bit 0 samples worked out by hand
+             data bit 0 samples worked out by hand, commits with old-epoch words in
+             flight (tags checked only): CAN and SPI alternately with 1 to 4 words,
+             and with 1 to 10 words, with and without bubbles among them, SPI back to
+             LIN, UART or CAN after a LIN data line held low past a break, and a new
+             period, asynchronous protocol or UART format in mid-frame
 dec          field-event words of UART, SPI, CAN, LIN and I2C frames with errors,
              commits mid-frame, resets; the CAN frame-start flag on every start
              of frame, at random on decisions inside frames and on recessive

@@ -6,9 +6,10 @@ source dv/coverage/coverage.sh
 long=${LONG:-0}  # 1 for the full list and lengths
 # The default list keeps the corner cases of the specification
 short="uart_random:1 spi_random:1 boundary:1 period8:1 period_max:1 can_frames:1 can_error:1
-  can_boundary:1 lin:1 lin_fast:1 uart_restart:1 uart_glitch:1 commit_in_flight:1"
+  can_boundary:1 lin:1 lin_fast:1 uart_restart:1 uart_glitch:1 commit_in_flight:1
+  proto_return:1"
 extra="uart_random:2 uart_random:3 spi_random:2 spi_fast:1 spi_fast:2 boundary:2 sjw_clamp:1
-  sjw_clamp:2 reset_idle:1"
+  sjw_clamp:2 reset_idle:1 proto_return:2"
 plusargs=""
 if [ "$long" = 1 ]; then
   plusargs="+long"

@@ -797,11 +797,16 @@ module tb_bitrec;
       return next;
     endfunction
 
+    // With bubbles on, about a third of the clocks in flight are bubbles, and
+    // the change can come with one.
     task commit_in_flight(bitrec_config next, int in_flight);
       config_now = next;
       commit_next = next;
       model.cfg = next;
-      repeat (in_flight) clock_word(1'b1, 1'b1, 1'b1);
+      repeat (in_flight) begin
+        while (bubble_permille != 0 && $urandom_range(2) == 0) clock_word(1'b0, 1'b1, 1'b1);
+        clock_word(1'b1, 1'b1, 1'b1);
+      end
       new_epoch();
     endtask
 
@@ -822,6 +827,159 @@ module tb_bitrec;
         commit_in_flight(mode_config(index % 2 == 1), in_flight);
       end
       run_until(now + 20 * SPC);
+    endtask
+
+    // PROTOCOL CHANGES WITH WORDS IN FLIGHT
+    // Each change reaches the unit with 1 to 10 old-epoch words before the
+    // restart word. A return round takes the slot from LIN, with its data line
+    // held low past a break, to SPI with the data line toggling every 7 samples
+    // and the clock every 3, and back to LIN, UART or CAN (T = 16, SP = 8,
+    // SJW 2). A change round commits a new period, another asynchronous
+    // protocol or another UART frame format in the middle of the traffic.
+    function void toggle_line(int line, longint from, longint stop_sample, int step);
+      for (longint at = from; at < stop_sample; at += longint'(step))
+      generator.lines[line].drive(at, ~generator.planned[line], generator.planned[line]);
+    endfunction
+
+    // Frames of the current setting on the data line from time start, returns
+    // their end
+    function real async_frames(real start, real bit_time, int frames);
+      bit bits[$];
+      if (config_now.proto == PROTO_UART && start < real'(idle_until)) start = real'(idle_until);
+      for (int frame = 0; frame < frames; frame++) begin
+        case (config_now.proto)
+          PROTO_UART: begin
+            bit line_break = $urandom_range(9) == 0;
+            start = generator.uart_frame(start, bit_time, int'(config_now.data_bits),
+                                         config_now.parity, config_now.stop2, int'(line_break));
+            if (line_break) begin
+              generator.lines[LineData].drive(generator.place(start + bit_time), 1'b1,
+                                              generator.planned[LineData]);
+              start += 2 * bit_time;
+            end
+          end
+          PROTO_LIN: begin
+            longint fall = generator.place(start);
+            longint rise = fall + config_now.break_samples() + longint'($urandom_range(0, 40));
+            generator.lines[LineData].drive(fall, 1'b0, generator.planned[LineData]);
+            generator.lines[LineData].drive(rise, 1'b1, generator.planned[LineData]);
+            bits.delete();
+            lin_bytes($urandom_range(2, 6), bits);
+            start = generator.bit_stream(real'(rise) + bit_time, bit_time, bits);
+          end
+          default: begin
+            bits.delete();
+            repeat (12) bits.push_back(1'b1);
+            can_frame($urandom_range(0, 'h7ff), $urandom_range(0, 8), bits);
+            start = generator.bit_stream(start, bit_time, bits);
+          end
+        endcase
+        start += bit_time * $urandom_range(0, 2);
+      end
+      return start;
+    endfunction
+
+    task async_traffic(int frames);
+      real bit_time = real'(config_now.period_fixed()) / 256.0 * (1.0 + rate_error());
+      real stop = async_frames(real'(now) + $urandom_range(0, 20), bit_time, frames);
+      run_until(longint'(stop + 2 * bit_time) + 4 * SPC);
+    endtask
+
+    function bitrec_config return_config(proto_e proto);
+      return fixed_async(proto, 16 * 256, 8 * 256, 2);
+    endfunction
+
+    task return_round(proto_e proto);
+      longint start = now;
+      longint back_at = start + longint'($urandom_range(1200, 1600));
+      longint quiet_at = back_at + 10 * SPC + longint'($urandom_range(16, 80));
+
+      // clock every 3 samples, select low, data low from 400 and toggling from 800
+      generator.lines[LineSelect].drive(start, 1'b0, generator.planned[LineSelect]);
+      generator.lines[LineData].drive(start, 1'b1, generator.planned[LineData]);
+      toggle_line(LineClock, start + 3, quiet_at, 3);
+      generator.lines[LineData].drive(start + 400, 1'b0, generator.planned[LineData]);
+      toggle_line(LineData, start + 800, quiet_at, 7);
+      generator.lines[LineData].drive(quiet_at, 1'b1, generator.planned[LineData]);
+
+      commit_in_flight(return_config(PROTO_LIN), $urandom_range(1, 10));
+      run_until(start + longint'($urandom_range(680, 720)));
+      commit_in_flight(return_config(PROTO_SPI), $urandom_range(1, 10));
+      run_until(back_at);
+      $display("return to %s", proto.name());
+      commit_in_flight(return_config(proto), $urandom_range(1, 10));
+      run_until(quiet_at + SPC);
+      async_traffic(2);
+    endtask
+
+    // Next setting: 0 a new period, 1 another protocol, 2 another UART format
+    function bitrec_config changed_config(int kind);
+      bitrec_config next = new();
+      proto_e protocols[3] = '{PROTO_UART, PROTO_LIN, PROTO_CAN};
+      proto_e target = config_now.proto;
+      bit [24:0] old_period = config_now.period_int;
+      if (kind == 1) begin
+        target = protocols[$urandom_range(2)];
+        while (target == config_now.proto) target = protocols[$urandom_range(2)];
+      end
+      if (kind == 2) begin
+        next.proto = PROTO_UART;
+        next.period_int = config_now.period_int;
+        next.period_frac = config_now.period_frac;
+        next.point_int = config_now.point_int;
+        next.point_frac = config_now.point_frac;
+        next.sjw = config_now.sjw;
+        do begin
+          next.data_bits = 4'($urandom_range(5, 9));
+          next.parity = parity_e'($urandom_range(4));
+          next.stop2 = 1'($urandom_range(1));
+        end while (config_now.proto == PROTO_UART && next.data_bits == config_now.data_bits &&
+                   next.parity == config_now.parity && next.stop2 == config_now.stop2);
+        return next;
+      end
+      if (!next.randomize() with {proto == local:: target;}) $fatal(1, "randomize failed");
+
+      // short periods only, with the sample point and SJW drawn again
+      do begin
+        next.period_int = 25'($urandom_range(8, 40));
+      end while (kind == 0 && next.period_int == old_period);
+      next.period_frac = 8'($urandom_range(255));
+      next.post_randomize();
+      if (kind == 0) begin
+        next.data_bits = config_now.data_bits;
+        next.parity = config_now.parity;
+        next.stop2 = config_now.stop2;
+      end
+      return next;
+    endfunction
+
+    task change_round(int kind);
+      bitrec_config next = changed_config(kind);
+      real bit_time = real'(config_now.period_fixed()) / 256.0 * (1.0 + rate_error());
+      real start = real'(now) + $urandom_range(0, 20);
+      real stop = async_frames(start, bit_time, 2);
+      longint change_at = longint'(start) + longint'($urandom_range(0, int'(stop - start)));
+      run_until(change_at);
+      $display("change to %s", next.describe());
+      commit_in_flight(next, $urandom_range(1, 10));
+      run_until(longint'(stop + 2 * bit_time) + 4 * SPC);
+    endtask
+
+    task test_proto_return(int rounds);
+      proto_e returns[3] = '{PROTO_LIN, PROTO_UART, PROTO_CAN};
+      int kinds[4] = '{0, 1, 2, 1};
+      generator.glitch_permille = 0;
+      generator.jitter = 0.0;
+      bubble_permille = 0;
+      run_until(now + 8 * SPC);
+      for (int round = 0; round < rounds; round++) begin
+        bubble_permille = (round / 3) % 2 * 100;
+        return_round(returns[round % 3]);
+      end
+      for (int round = 0; round < 3 * rounds; round++) begin
+        bubble_permille = (round / 3) % 2 * 100;
+        change_round(kinds[round % 4]);
+      end
     endtask
 
     // A restart in mid-frame, frames without the idle gap, then after it
@@ -894,6 +1052,7 @@ module tb_bitrec;
         "lin": test_lin(long_run ? 24 : 8);
         "lin_fast": test_lin_fast();
         "commit_in_flight": test_commit_in_flight(long_run ? 40 : 12);
+        "proto_return": test_proto_return(long_run ? 18 : 6);
         "uart_restart": test_uart_restart(long_run ? 20 : 6);
         "uart_glitch": test_uart_glitch();
         default: $fatal(1, "unknown test %s", test_name);
@@ -915,6 +1074,8 @@ module tb_bitrec;
         "lin": coverage_ok = model.break_marks > 0 && model.break_misses > 0 && markers_checked > 0;
         "lin_fast": coverage_ok = model.break_marks >= 9 && markers_checked > 0;
         "commit_in_flight": coverage_ok = old_epoch_decisions > 0 && decisions_checked > 0;
+        "proto_return":
+        coverage_ok = old_epoch_decisions > 0 && model.break_marks > 0 && decisions_checked > 0;
         "uart_restart": coverage_ok = model.idle_blocked > 0 && decisions_checked > 0;
         "uart_glitch": coverage_ok = model.false_starts > 0 && full_words > 0;
         default: coverage_ok = decisions_checked > 0;
