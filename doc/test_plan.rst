@@ -433,12 +433,7 @@ corner probe table above belong to an earlier version. Every probe of both
 tables also passed in the ``make ci`` runs of this version.
 
 ``lin_fast_break``, ``idle_slot_levels`` and ``protocol_switch`` (seeds 701
-to 706) fail on the RTL of this version in both builds. The design drives
-none of the 9 ``LIN_BREAK`` records of ``lin_fast_break``, and in
-``idle_slot_levels`` it drives a record for each of the 5 characters of
-slot 1 after either commit. ``protocol_switch`` stops at the design
-assertion ``SpacedAcrossWords`` 4 clocks after the commit to SPI in the large
-build and after the commit back to CAN in the small one.
+to 706) pass in both builds in ``make ci``.
 
 ``dv/tests/tests_known.list`` holds the tests that fail, each with a line
 that gives the reason, and the README lists them as known issues. It runs
@@ -819,7 +814,7 @@ bitrec       every decision and marker to the sample against a per-sample refere
              2^24, SJW clamps, marker overflow, CAN frames with a stuff bit after the
              last identifier bit and a stuff error mid-frame, back-to-back CAN frames
              at ±3% after an error, CAN at 8 samples per bit across word boundaries,
-             LIN breaks of exactly and just under 13 bit periods, a UART restart in
+             LIN breaks of exactly and just under 11 bit periods, a UART restart in
              mid-frame with its idle wait, restarts from the slot controller, UART
              glitches after a stop decision that give false starts or merge into the
              start bit, with three (two) decisions in the stop word and the start and
