@@ -58,6 +58,30 @@ module lvt_bitrec
     end
   end
 
+  // OLD-EPOCH WORDS
+  // Words from a change of the configuration up to the restart word belong to
+  // the old epoch but are decoded in the new mode from state left by earlier
+  // words. The sequencer drops them, so every check of bit recovery skips
+  // them. This logic drives nothing but the assertions.
+`ifndef SYNTHESIS
+  slot_cfg_t cfg_last_q;
+  logic stale_word, stale_word_q, stale_out_q;
+
+  always_comb stale_word = (cfg_i != cfg_last_q) || (stale_word_q && !restart_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_last_q   <= '0;
+      stale_word_q <= 1'b0;
+      stale_out_q  <= 1'b0;
+    end else begin
+      cfg_last_q   <= cfg_i;
+      stale_word_q <= stale_word;
+      stale_out_q  <= stale_word_q;
+    end
+  end
+`endif
+
   // STAGE 5: WORD, RESTART AND EDGE CANDIDATES
   word_tag_t tag_q;
   logic enable_q, restart_q, restart;
@@ -86,6 +110,9 @@ module lvt_bitrec
   ) u_line (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+`ifndef SYNTHESIS
+      .stale_i(stale_word),
+`endif
       .enable_i(enable_i && async_mode_q),
       .valid_i(tag_i.valid),
       .restart_i(restart),
@@ -143,6 +170,9 @@ module lvt_bitrec
   ) u_cand (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+`ifndef SYNTHESIS
+      .stale_i(stale_word),
+`endif
       .enable_i(enable_i && async_mode_q),
       .valid_i(tag_i.valid),
       .restart_i(restart),
@@ -198,6 +228,9 @@ module lvt_bitrec
   ) u_nco (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+`ifndef SYNTHESIS
+      .stale_i(stale_word_q),
+`endif
       .enable_i(enable_q && async_mode_q),
       .valid_i(tag_q.valid),
       .restart_i(restart && enable_i && async_mode_q),
@@ -215,6 +248,9 @@ module lvt_bitrec
   lvt_bitrec_wide u_wide (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+`ifndef SYNTHESIS
+      .stale_i(stale_word_q),
+`endif
       .enable_i(enable_q && async_mode_q),
       .valid_i(tag_q.valid),
       .origin_i(origin),
@@ -289,16 +325,12 @@ module lvt_bitrec
   // ASSERTIONS
   // The spacing check counts samples since the last decision across the words
   // of the current epoch and starts afresh at the restart word, because a
-  // restart also clears the floor. Words from a change of the configuration up
-  // to the restart word belong to the old epoch but are decoded in the new
-  // mode from stale state, so the check skips them. The sequencer drops them,
-  // and the count they leave is discarded at the restart word.
-  slot_cfg_t cfg_last_q;
+  // restart also clears the floor.
+`ifndef SYNTHESIS
   logic [7:0] since_last_q, since_last_d, since_base;
-  logic restart_out_q, old_epoch_q, old_epoch;
+  logic restart_out_q;
 
   always_comb begin
-    old_epoch    = (cfg_i != cfg_last_q) || (old_epoch_q && !restart_out_q);
     since_base   = restart_out_q ? 8'hff : since_last_q;
     since_last_d = since_base;
     if (tag_o.valid) begin
@@ -311,21 +343,18 @@ module lvt_bitrec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_last_q    <= '0;
       since_last_q  <= 8'hff;
       restart_out_q <= 1'b0;
-      old_epoch_q   <= 1'b0;
     end else begin
-      cfg_last_q    <= cfg_i;
       restart_out_q <= restart_q;
       since_last_q  <= since_last_d;
-      old_epoch_q   <= old_epoch;
     end
   end
+`endif
 
   for (genvar lane = 0; lane + 1 < DECISION_LANES; lane++) begin : g_lane_order
     `LVT_ASSERT(LanesSpaced,
-                decision_o[lane+1].valid |-> decision_o[lane].valid
+                !stale_out_q && decision_o[lane+1].valid |-> decision_o[lane].valid
                     && decision_o[lane+1].pos >= decision_o[lane].pos + PosW'(DecisionFloor))
   end
   for (genvar index = 0; index + 1 < NumMarkers; index++) begin : g_marker_order
@@ -335,7 +364,7 @@ module lvt_bitrec
   end
   `LVT_ASSERT(
       SpacedAcrossWords,
-      tag_o.valid && !old_epoch && decision_o[0].valid |-> since_base >= 8'(DecisionFloor) || since_base + 8'(decision_o[0].pos) >= 8'(DecisionFloor))
+      tag_o.valid && !stale_out_q && decision_o[0].valid |-> since_base >= 8'(DecisionFloor) || since_base + 8'(decision_o[0].pos) >= 8'(DecisionFloor))
   `LVT_ASSERT(BubbleQuiet, !tag_o.valid |-> !decision_o[0].valid && !marker_o[0].valid)
 
 endmodule

@@ -9,6 +9,9 @@ module lvt_bitrec_cand
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+`ifndef SYNTHESIS
+    input  logic                           stale_i,       // old-epoch word in the new mode
+`endif
     input  logic                           enable_i,
     input  logic                           valid_i,
     input  logic                           restart_i,
@@ -213,6 +216,6 @@ module lvt_bitrec_cand
   end
 
   // ASSERTIONS
-  `LVT_ASSERT(CandHardIsFall, enable_i && valid_i |-> (hard_now & ~fall) == '0)
+  `LVT_ASSERT(CandHardIsFall, enable_i && valid_i && !stale_i |-> (hard_now & ~fall) == '0)
 
 endmodule

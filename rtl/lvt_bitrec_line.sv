@@ -8,6 +8,9 @@ module lvt_bitrec_line
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
+`ifndef SYNTHESIS
+    input  logic                stale_i,         // old-epoch word in the new mode
+`endif
     input  logic                enable_i,
     input  logic                valid_i,
     input  logic                restart_i,
@@ -155,8 +158,8 @@ module lvt_bitrec_line
   end
 
   // ASSERTIONS
-  `LVT_ASSERT(LineBreakOnRise, enable_i && valid_i && break_valid_o |-> level_i[first_pos])
-  `LVT_ASSERT(LineIdleOneEdge, enable_i && valid_i && !idle_now && idle_wait_i |-> $onehot0(
+  `LVT_ASSERT(LineBreakOnRise, enable_i && valid_i && !stale_i && break_valid_o |-> level_i[first_pos])
+  `LVT_ASSERT(LineIdleOneEdge, enable_i && valid_i && !stale_i && !idle_now && idle_wait_i |-> $onehot0(
               hunt_ok_o))
 
 endmodule

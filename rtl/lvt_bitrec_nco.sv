@@ -10,6 +10,9 @@ module lvt_bitrec_nco
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
+`ifndef SYNTHESIS
+    input  logic                               stale_i,      // old-epoch word in the new mode
+`endif
     input  logic                               enable_i,
     input  logic                               valid_i,
     input  logic                               restart_i,    // the next word restarts the slot
@@ -492,7 +495,7 @@ module lvt_bitrec_nco
   assign decision_o = valid_i ? decision : '0;
 
   // ASSERTIONS
-  `LVT_ASSERT(NcoFarSearchOld, enable_i && valid_i && far_q && mode_q == MODE_SEARCH |-> last_q == Old)
-  `LVT_ASSERT(NcoPendingAhead, enable_i && valid_i && !far_q && mode_q == MODE_LOCK |-> pending_q >= 0)
+  `LVT_ASSERT(NcoFarSearchOld, enable_i && valid_i && !stale_i && far_q && mode_q == MODE_SEARCH |-> last_q == Old)
+  `LVT_ASSERT(NcoPendingAhead, enable_i && valid_i && !stale_i && !far_q && mode_q == MODE_LOCK |-> pending_q >= 0)
 
 endmodule

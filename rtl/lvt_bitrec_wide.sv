@@ -7,6 +7,9 @@ module lvt_bitrec_wide
 (
     input  logic    clk_i,
     input  logic    rst_ni,
+`ifndef SYNTHESIS
+    input  logic    stale_i,   // old-epoch word in the new mode
+`endif
     input  logic    enable_i,
     input  logic    valid_i,
     input  origin_t origin_i,  // latest bit start of the last word
@@ -49,6 +52,6 @@ module lvt_bitrec_wide
   end
 
   // ASSERTIONS
-  `LVT_ASSERT(WideClampInRange, enable_i && valid_i |-> origin_i.clamps != 3'b100)
+  `LVT_ASSERT(WideClampInRange, enable_i && valid_i && !stale_i |-> origin_i.clamps != 3'b100)
 
 endmodule
