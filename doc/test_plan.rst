@@ -394,6 +394,11 @@ idle_slot_levels    two UART slots under the AND of one comparator each that mat
 protocol_switch     commits 20 to 60 clocks apart switch slot 0 between CAN and SPI, with
                     the clock line toggling every 3 samples, data high and select low. The
                     design's assertions must hold, and no record is expected
+proto_return        slot 0 at T = 16 in LIN sees a break that does not end, then a
+                    commit to SPI or I2C while the data line toggles every 7 samples,
+                    and a commit back to LIN, UART or CAN 1,200 to 1,600 samples after
+                    the LIN commit, eight times for each pair. The design's assertions
+                    must hold, and a pulse after each return must give the model's record
 ==================  ====================================================================
 
 We ran the first seven once per build on their seeds from

@@ -1021,6 +1021,146 @@
       end
     endtask
 
+    // RETURN TO AN ASYNCHRONOUS PROTOCOL
+    // Slot 0 on the lines of protocol_switch at T = 16, SP 8, SJW 2, with
+    // comparator 0 on the field of the active protocol. Each round arms LIN
+    // with the data line high, lets it fall 400 samples later and stay low,
+    // commits SPI or I2C at sample 700 and toggles the data line every 7
+    // samples from sample 800. A commit between samples 1,200 and 1,600
+    // returns the slot to LIN, UART or CAN, so the old-epoch words that reach
+    // bit recovery after it meet the line state that the LIN epoch left. The
+    // data line then toggles for 600 more samples, idles high for 15 bits
+    // and is held low for 12.5 bits, which gives a UART character, a CAN
+    // start of frame or a LIN break to the new epoch.
+    function field_id_e watched_field(proto_e proto);
+      case (proto)
+        PROTO_LIN: return LIN_BREAK;
+        PROTO_CAN: return CAN_SOF;
+        PROTO_SPI: return SPI_WORD;
+        PROTO_I2C: return I2C_ADDR;
+        default:   return UART_DATA;
+      endcase
+    endfunction
+
+    function lvt_config return_config();
+      lvt_config configuration;
+      lvt_slot_setup setup;
+      configuration = switch_config();
+      setup = configuration.slots[0];
+      setup.period_int = 16;
+      setup.sample_int = 8;
+      setup.sjw = 2;
+      setup.data_bits = 8;
+      setup.parity = PARITY_NONE;
+      setup.stop2 = 0;
+      setup.lin_enhanced = 0;
+      setup.proto = PROTO_LIN;
+      configuration.cmp[0][0].field = LIN_BREAK;
+      return configuration;
+    endfunction
+
+    function void put_data(longint unsigned at, bit level);
+      if (!env.stim.put(1, at, level))
+        env.error($sformatf("data line change at sample %0d out of order", at));
+    endfunction
+
+    // The shadow writes go first, so that the ARM write lands near `at`
+    task commit_at(lvt_config configuration, proto_e proto, longint unsigned at);
+      bit [31:0] target[int unsigned];
+      configuration.slots[0].proto = proto;
+      configuration.cmp[0][0].field = watched_field(proto);
+      configuration.put_all(target);
+      env.write_map(target, 0);
+      while (env.stim.now + 2 * build.spc < at) env.tick();
+      env.arm();
+    endtask
+
+    task proto_return();
+      lvt_config configuration;
+      lvt_square_gen clock_gen;
+      lvt_slot_setup lines;
+      int unsigned glitch_n[NumLines];
+      proto_e order[3] = '{PROTO_LIN, PROTO_UART, PROTO_CAN};
+      proto_e middle;
+      proto_e back;
+      longint unsigned origin;
+      longint unsigned return_at;
+      longint unsigned quiet_at;
+      longint unsigned finish_at;
+      longint unsigned predicted;
+      longint unsigned captured;
+      longint unsigned new_predicted[3];
+      longint unsigned new_captured[3];
+      int unsigned returns[3];
+      int unsigned period;
+      bit level;
+
+      // Lines, clock and full configuration
+      configuration = return_config();
+      period = configuration.slots[0].period_int;
+      env.drain();
+      put_data(env.stim.now, 1'b1);
+      void'(env.stim.put(2, env.stim.now, 1'b0));
+      env.apb.idle_percent = 0;
+      lines = new();
+      lines.proto = PROTO_OFF;
+      lines.channel[LineClock] = 0;
+      clock_gen = new(env.stim, lines, glitch_n);
+      clock_gen.half = 3;
+      clock_gen.frames_left = 1 << 30;
+      env.gens.push_back(clock_gen);
+      env.run_words(4);
+      env.write_config(configuration, 0);
+      env.apply_knobs(configuration);
+
+      for (int unsigned index = 0; index < 6 * base.plusarg("RETURNS", 8); index++) begin
+        back   = order[index%3];
+        middle = ((index / 3) % 2 == 1) ? PROTO_I2C : PROTO_SPI;
+
+        // LIN with a break that never ends
+        commit_at(configuration, PROTO_LIN, env.stim.now);
+        origin = env.stim.now;
+        return_at = origin + pick(1200, 1600);
+        quiet_at = return_at + 600;
+        finish_at = quiet_at + 15 * period + 200 + 200;
+        put_data(origin + 400, 1'b0);
+        level = 1'b0;
+        for (longint unsigned at = origin + 800; at < quiet_at; at += 7) begin
+          level = !level;
+          put_data(at, level);
+        end
+        put_data(quiet_at, 1'b1);
+        put_data(quiet_at + 15 * period, 1'b0);
+        put_data(quiet_at + 15 * period + 200, 1'b1);
+
+        // SPI or I2C, then back to an asynchronous protocol
+        commit_at(configuration, middle, origin + 700);
+        commit_at(configuration, back, return_at);
+        predicted = env.scoreboard.predicted;
+        captured  = env.acq.captured;
+        returns[index%3]++;
+        while (env.stim.now < finish_at) env.tick();
+        env.run_clocks(RecordDelay + 8);
+        new_predicted[index%3] += env.scoreboard.predicted - predicted;
+        new_captured[index%3]  += env.acq.captured - captured;
+        if (env.verbose) begin
+          $display("round %0d: LIN, %s, %s at sample %0d, %0d records predicted after the return",
+                   index, middle.name(), back.name(), return_at - origin,
+                   env.scoreboard.predicted - predicted);
+        end
+      end
+      env.drain();
+
+      foreach (order[i]) begin
+        $display("returns to %s: %0d, %0d records of the new epoch predicted by the model, %0d driven",
+                 order[i].name(), returns[i], new_predicted[i], new_captured[i]);
+        if (new_predicted[i] == 0) begin
+          env.error($sformatf("returns to %s: the model predicts no record of the new epoch",
+                              order[i].name()));
+        end
+      end
+    endtask
+
     task run(string name, output bit found);
       found = 1;
       case (name)
@@ -1033,6 +1173,7 @@
         "bist_frame": bist_frame();
         "idle_slot_levels": idle_slot_levels();
         "protocol_switch": protocol_switch();
+        "proto_return": proto_return();
         default: found = 0;
       endcase
     endtask
