@@ -394,6 +394,14 @@ idle_slot_levels    two UART slots under the AND of one comparator each that mat
 protocol_switch     commits 20 to 60 clocks apart switch slot 0 between CAN and SPI, with
                     the clock line toggling every 3 samples, data high and select low. The
                     design's assertions must hold, and no record is expected
+stale_window        commits that change a slot while its lines carry traffic: UART, LIN
+                    and CAN swaps, T from 2^16 or more down to 8 and then 16, sample
+                    point, SJW and UART format changes, a data line moved after a
+                    break-length low, SPI and I2C entered and left on lines toggling
+                    every 1 to 3 samples, CPOL, CPHA, select polarity and line moves
+                    within SPI and I2C, OFF and back, and second commits 2 to 40
+                    clocks behind the first. Every slot is active, and the test fails
+                    when one of these changes was never made
 ==================  ====================================================================
 
 We ran the first seven once per build on their seeds from

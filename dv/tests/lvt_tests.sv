@@ -45,6 +45,7 @@ package lvt_tests_pkg;
   typedef class lvt_cover_tests;
   typedef class lvt_probe_tests;
   typedef class lvt_collide_tests;
+  typedef class lvt_stale_tests;
 
   class lvt_tests;
     lvt_env env;
@@ -1186,6 +1187,11 @@ package lvt_tests_pkg;
             collide = new(this);
             collide.run(name, found);
           end
+          if (!found) begin
+            lvt_stale_tests stale;
+            stale = new(this);
+            stale.run(name, found);
+          end
           if (!found && lvt_bist_tests::owns(name)) begin
             lvt_bist_tests bist;
             bist = new(this);
@@ -1207,4 +1213,5 @@ package lvt_tests_pkg;
   `include "lvt_tests_cover.sv"
   `include "lvt_tests_probe.sv"
   `include "lvt_tests_collide.sv"
+  `include "lvt_tests_stale.sv"
 endpackage
