@@ -399,6 +399,14 @@ proto_return        slot 0 at T = 16 in LIN sees a break that does not end, then
                     and a commit back to LIN, UART or CAN 1,200 to 1,600 samples after
                     the LIN commit, eight times for each pair. The design's assertions
                     must hold, and a pulse after each return must give the model's record
+stale_window        commits that change a slot while its lines carry traffic: UART, LIN
+                    and CAN swaps, T from 2^16 or more down to 8 and then 16, sample
+                    point, SJW and UART format changes, a data line moved after a
+                    break-length low, SPI and I2C entered and left on lines toggling
+                    every 1 to 3 samples, CPOL, CPHA, select polarity and line moves
+                    within SPI and I2C, OFF and back, and second commits 2 to 40
+                    clocks behind the first. Every slot is active, and the test fails
+                    when one of these changes was never made
 ==================  ====================================================================
 
 We ran the first seven once per build on their seeds from
