@@ -4,7 +4,7 @@ Implementation
 The block is built for IHP SG13G2 with the stock OpenROAD flow scripts at one
 64 MHz clock (15.625 ns). The large build is synthesized and timed as a whole
 but not laid out. The small build is laid out unit by unit, because the whole
-small top has 127,182 cells after synthesis (``make synth-small``), far over
+small top has 127,722 cells after synthesis (``make synth-small``), far over
 the 40,000 cells that one layout run may take.
 
 Units and sizes
@@ -20,25 +20,25 @@ the slot's own logic.
 =============  =======  ==============  ======================
 Unit           Cells    Area (µm²)      Setup slack, slow (ns)
 =============  =======  ==============  ======================
-lvt_front      5,026    69,728          10.988
-lvt_bitrec     53,373   716,808         2.678
+lvt_front      5,056    69,987          11.150
+lvt_bitrec     53,615   715,096         3.058
 lvt_dec_async  3,617    39,070          8.538
 lvt_dec_sync   2,087    21,570          9.344
 lvt_fe_reg     1,556    23,468          7.375
-lvt_slot       762      7,628           13.204
-lvt_tree       14,973   173,162         8.153
+lvt_slot       762      7,628           13.274
+lvt_tree       14,895   172,530         7.712
 lvt_seq        19,648   254,596         5.675
 lvt_stamp      931      16,614          6.048
 lvt_regs       11,908   249,893         9.285
 lvt_bist       12,343   203,943         8.367
 top glue       1,304    22,642          10.820
-whole top      127,528  1,799,122       2.678
+whole top      127,722  1,797,037       3.058
 =============  =======  ==============  ======================
 
-Setup is met at both corners (2.678 ns slow, 8.326 ns fast) and hold at
+Setup is met at both corners (3.058 ns slow, 8.326 ns fast) and hold at
 both (0.107 ns at the fast corner). The worst path runs from the word tag
 of ``lvt_front`` through the restart of slot 0's controller into the hunt
-table of its bit recovery, 51 cells. The slot controllers restart every slot
+table of its bit recovery, 49 cells. The slot controllers restart every slot
 at the first word of an epoch, and their restart is combinational from the
 tag, so this path joins the controller to the bit recovery tables. The
 DISARM that ends a self-test session is registered in ``lvt_seq``. On the
@@ -65,8 +65,8 @@ copy (commit d614503), and ``lvt_front`` is from an earlier version.
 =========================================================  =======  ======================
 Unit                                                       Cells    Setup slack, slow (ns)
 =========================================================  =======  ======================
-lvt_slot (bit recovery, decoders, field-event register)    51,487   -0.887
-bit recovery inside one slot                               45,987
+lvt_slot (bit recovery, decoders, field-event register)    51,770   -0.849
+bit recovery inside one slot                               46,270
 lvt_seq                                                    107,904  2.022
 lvt_tree                                                   64,199   4.501
 lvt_bist                                                   25,925   2.095
@@ -77,13 +77,13 @@ lvt_front                                                  21,067   8.897
 Hold slack is at least 0.107 ns at the fast corner in every unit.
 
 Bit recovery misses the target in both slack and size. The loop was rebuilt
-on tabulated steps, and its worst path runs from ``u_nco.far_q`` to
-``u_nco.point_q[7]`` through 63 cells and the three chained steps, with 78
-failing endpoints and -33.9 ns of total negative slack. Its 45,987 cells per
+on tabulated steps, and its worst path runs from ``u_nco.mode_q[3]`` to
+``u_nco.point_q[7]`` through 71 cells and the three chained steps, with 74
+failing endpoints and -18.3 ns of total negative slack. Its 46,270 cells per
 slot are over the 20,000 that the rebuilt loop aimed at. The figure moves by
-about 0.1 ns between versions that add no logic: the RTL before this
-version's mends gave -0.990 ns and, with only its assertion code changed,
--1.093 ns. The input path from ``restart_i`` into the hunt table is close to
+about 0.1 ns between versions that add no logic. The version before this one
+gave -0.887 ns, and eqy proves its ``lvt_bitrec`` equivalent to this one's,
+whose parts synthesis reads unchanged. The input path from ``restart_i`` into the hunt table is close to
 critical and fell to -0.833 ns in one of these runs.
 The best of four synthesis runs of this structure gave -0.732 ns, on a
 version with two faults that were fixed later, and the loop before the
@@ -408,7 +408,7 @@ from its own stimulus and the specification:
 - The trigger history is read again, ``REARM_TS_LO`` and ``REARM_TS_HI`` must
   hold the last timestamp plus 8, and exactly 10 records must have left.
 
-The run on the RTL of commit 08879d7, which this version holds, passed with
+The run on the RTL of commit ba29e43, which this version holds, passed with
 all 10 records in 483 clocks. On the RTL of 9e8dce1, whose netlist sign-extends the carried
 bit-recovery positions, frame 2 of the first arming (start edge at position
 5) gave no record and no later frame gave one, so 1 of the 10 records left.
@@ -423,8 +423,8 @@ What was run
 ======================  =======  =========================================================
 Run                     RTL      Result
 ======================  =======  =========================================================
-``make synth-small``    08879d7  127,528 cells, 2.678 ns setup slack, met
-``make synth-unit``     mixed    ``lvt_slot`` -0.887 ns, the other units meet 1.56 ns
+``make synth-small``    ba29e43  127,722 cells, 3.058 ns setup slack, met
+``make synth-unit``     mixed    ``lvt_slot`` -0.849 ns (ba29e43), the other units meet 1.56 ns
 ``make synth``          004cde7  -0.387 ns in ``lvt_bitrec`` (loop before the rebuild)
 ``make synth``          earlier  -3.054 ns from ``penable_i``
 ``make pnr-<unit>``     mixed    the table under Results, every unit and part but
@@ -432,7 +432,7 @@ Run                     RTL      Result
 ``make pnr-seq``        08879d7  two runs, both stopped with GRT-0232 after
                                  antenna repair, 0.125 ns after global routing
 ``make gls``            9e8dce1  fail, 1 of 10 records (carried positions sign-extended)
-``make gls``            08879d7  pass, 10 records in 483 clocks
+``make gls``            ba29e43  pass, 10 records in 483 clocks
 ======================  =======  =========================================================
 
 The following were not run:

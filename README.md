@@ -99,9 +99,9 @@ against the reference model.
 | Mutants | every one killed or proved equivalent | 41 killed, 0 survived, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows, in one `make ci` of this version | `make mutants`, `make ci` |
 | Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks, uniform sample | at least 90% | 63.6% of a sample of 8,192 of this version's 782,949 collapsed faults (95% interval 62.6% to 64.6%), `lvt_seq` 64.4%, `lvt_tree` 62.2%, missed | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"` |
 | Self-test stuck-at coverage, every collapsed fault | at least 90% | 63.6% of this version's 782,949 collapsed faults (498,302 detected), `lvt_seq` 64.7%, `lvt_tree` 62.0%, missed, with the undetected faults in `build/bist_coverage/undetected.tsv` | `make bist-coverage` |
-| 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | -0.887 ns in `lvt_slot` (bit recovery), missed. `lvt_seq` has 2.022 ns, and every other unit in the implementation note's table meets it | `make synth-unit` |
+| 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | -0.849 ns in `lvt_slot` (bit recovery), missed. `lvt_seq` has 2.022 ns, and every other unit in the implementation note's table meets it | `make synth-unit` |
 | 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on an earlier version, missed. That path has since been cut, and the build was not run again | `make synth` |
-| 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 2.678 ns (slot restart into the bit recovery tables), met | `make synth-small` |
+| 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 3.058 ns (slot restart into the bit recovery tables), met | `make synth-small` |
 | Layout of `lvt_stamp`, `lvt_front`, `lvt_regs`, `lvt_bist` and `lvt_tree`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner), each on RTL that this version holds unchanged | `make pnr`, `make pnr-report` |
 | Layout of `lvt_seq`, small build | as above | failed in two runs on this version's RTL. After global routing (no overflow) the slow corner had 0.125 ns of setup slack, and the incremental routing after antenna repair then stopped on congestion (GRT-0232), missed | `make pnr-seq` |
 | Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | nine parts pass, least setup slack 1.370 ns (`bitrec_wide`, slow corner). `bitrec_nco` has -2.101 ns of setup slack at the slow corner, missed (the bit recovery loop) | `make pnr` |
@@ -147,7 +147,7 @@ protocol and build measures coverage in their place.
 Each line is a missed target, a test or check that fails, or a feature not
 built yet, with its reason.
 
-- Bit recovery misses 64 MHz, with -0.887 ns in `lvt_slot` and 45,987 cells
+- Bit recovery misses 64 MHz, with -0.849 ns in `lvt_slot` and 46,270 cells
   of bit recovery per slot against 1.56 ns and 20,000 cells (`make
   synth-unit`). Each of the three chained table picks still compares 8-bit
   positions against the resync bounds. The layout of `bitrec_nco` has
@@ -175,7 +175,7 @@ built yet, with its reason.
   between the parts are timed only against the budgets of `syn/pnr.sdc`.
 - The top-level glue of the small build (`lvt_top`, 1,301 cells, with this
   version's registered `sample_ready_o`) is not laid out, because the whole
-  small top has 127,528 cells. It is timed only before placement, by
+  small top has 127,722 cells. It is timed only before placement, by
   `make synth-small`.
 - KLayout DRC and LVS were not run. The router's own DRC is the only
   physical check.
