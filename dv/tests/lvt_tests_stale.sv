@@ -1029,7 +1029,8 @@
     // OFF and back. Half the time the slot runs LIN with the data line held
     // low for longer than a break, and the lines toggle while it is OFF.
     // Otherwise frames run on, and the slot comes back a few clocks or a
-    // few words after the OFF commit.
+    // few words after the OFF commit, within a few clocks until that has
+    // been seen once.
     task off_back(int unsigned s);
       proto_e back[5] = '{PROTO_LIN, PROTO_UART, PROTO_CAN, PROTO_SPI, PROTO_I2C};
       lvt_slot_setup setup;
@@ -1060,6 +1061,8 @@
         void'(env.stim.put(configuration.slots[s].channel[LineData], lane_end(lane), 1'b1));
         fast_lines(s, lane_end(lane) + pick(1, 6));
         run_words(pick(1, 20));
+      end else if (!seen.exists("OFF and back 40 clocks or less apart")) begin
+        steps(pick(0, 4));
       end else if (chance(50)) begin
         steps(pick(0, 30));
       end else begin
