@@ -1111,6 +1111,18 @@ package lvt_tb_pkg;
       return entry;
     endfunction
 
+    // Branch 0 of state 0 triggers, and every other branch is idle
+    function void trigger_branch(branch_kind_e kind, int unsigned index);
+      for (int unsigned st = 0; st < build.num_states; st++) begin
+        for (int unsigned b = 0; b < NumBranches; b++) branch[st][b] = idle_branch();
+      end
+      branch[0][0].enable = 1;
+      branch[0][0].kind = kind;
+      branch[0][0].index = CondW'(index);
+      branch[0][0].window = WIN_NONE;
+      branch[0][0].action = ACT_TRIGGER;
+    endfunction
+
     function void draw_branches();
       int unsigned slot_index;
       idle_next = 0;

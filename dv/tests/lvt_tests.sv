@@ -747,15 +747,7 @@ package lvt_tests_pkg;
       end
       configuration.cond[0].enable = 1;
       configuration.cond[0].qual_mask = 2'b11;
-      for (int unsigned st = 0; st < build.num_states; st++) begin
-        for (int unsigned b = 0; b < NumBranches; b++) begin
-          configuration.branch[st][b] = configuration.idle_branch();
-        end
-      end
-      configuration.branch[0][0].enable = 1;
-      configuration.branch[0][0].kind = BR_COUNTER;
-      configuration.branch[0][0].index = 0;
-      configuration.branch[0][0].action = ACT_TRIGGER;
+      configuration.trigger_branch(BR_COUNTER, 0);
       configuration.counter_state[0] = 0;
       configuration.counter_cond[0] = 0;
       configuration.counter_limit[0] = LimitMax;

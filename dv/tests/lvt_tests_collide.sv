@@ -339,16 +339,7 @@
       configuration.qual[0].pulse_min = '0;
       configuration.qual[0].pulse_max = '1;
 
-      for (int unsigned st = 0; st < build.num_states; st++) begin
-        for (int unsigned b = 0; b < NumBranches; b++) begin
-          configuration.branch[st][b] = configuration.idle_branch();
-        end
-      end
-      configuration.branch[0][0].enable = 1;
-      configuration.branch[0][0].kind = BR_COND;
-      configuration.branch[0][0].index = 0;
-      configuration.branch[0][0].window = WIN_NONE;
-      configuration.branch[0][0].action = ACT_TRIGGER;
+      configuration.trigger_branch(BR_COND, 0);
       for (int unsigned t = 0; t < MaxTimers; t++) begin
         configuration.timer_state[t]  = 0;
         configuration.timer_length[t] = build.spc;
@@ -956,12 +947,23 @@
       configuration.cmp[0][0].field = (proto == PROTO_CAN) ? CAN_SOF : SPI_WORD;
     endfunction
 
-    task protocol_switch();
-      lvt_config configuration;
+    // Channel 0 toggles every 3 samples for the rest of the run
+    function void start_clock_line();
       lvt_square_gen clock_gen;
       lvt_slot_setup lines;
-      lvt_apb_req request;
       int unsigned glitch_n[NumLines];
+      lines = new();
+      lines.proto = PROTO_OFF;
+      lines.channel[LineClock] = 0;
+      clock_gen = new(env.stim, lines, glitch_n);
+      clock_gen.half = 3;
+      clock_gen.frames_left = 1 << 30;
+      env.gens.push_back(clock_gen);
+    endfunction
+
+    task protocol_switch();
+      lvt_config configuration;
+      lvt_apb_req request;
       bit [31:0] target[int unsigned];
       bit [31:0] data;
       longint unsigned last_arm;
@@ -981,13 +983,7 @@
       env.arm();
       env.apply_knobs(configuration);
       env.apb.idle_percent = 0;
-      lines = new();
-      lines.proto = PROTO_OFF;
-      lines.channel[LineClock] = 0;
-      clock_gen = new(env.stim, lines, glitch_n);
-      clock_gen.half = 3;
-      clock_gen.frames_left = 1 << 30;
-      env.gens.push_back(clock_gen);
+      start_clock_line();
 
       predicted = env.scoreboard.predicted;
       captured = env.acq.captured;
@@ -1077,9 +1073,6 @@
 
     task proto_return();
       lvt_config configuration;
-      lvt_square_gen clock_gen;
-      lvt_slot_setup lines;
-      int unsigned glitch_n[NumLines];
       proto_e order[3] = '{PROTO_LIN, PROTO_UART, PROTO_CAN};
       proto_e middle;
       proto_e back;
@@ -1102,13 +1095,7 @@
       put_data(env.stim.now, 1'b1);
       void'(env.stim.put(2, env.stim.now, 1'b0));
       env.apb.idle_percent = 0;
-      lines = new();
-      lines.proto = PROTO_OFF;
-      lines.channel[LineClock] = 0;
-      clock_gen = new(env.stim, lines, glitch_n);
-      clock_gen.half = 3;
-      clock_gen.frames_left = 1 << 30;
-      env.gens.push_back(clock_gen);
+      start_clock_line();
       env.run_words(4);
       env.write_config(configuration, 0);
       env.apply_knobs(configuration);

@@ -268,16 +268,7 @@
         configuration.cond[0].slot_mask[s] = 1'b1;
         configuration.cond[0].cmp_mask[s]  = 4'hF;
       end
-      for (int unsigned st = 0; st < build.num_states; st++) begin
-        for (int unsigned b = 0; b < NumBranches; b++) begin
-          configuration.branch[st][b] = configuration.idle_branch();
-        end
-      end
-      configuration.branch[0][0].enable = 1;
-      configuration.branch[0][0].kind = BR_COND;
-      configuration.branch[0][0].index = 0;
-      configuration.branch[0][0].window = WIN_NONE;
-      configuration.branch[0][0].action = ACT_TRIGGER;
+      configuration.trigger_branch(BR_COND, 0);
       configuration.num_states_used = 1;
       configuration.single_shot = 0;
       configuration.holdoff_length_lo = build.spc;
