@@ -41,8 +41,8 @@ of ``lvt_front`` through the restart of slot 0's controller into the hunt
 table of its bit recovery, 49 cells. The slot controllers restart every slot
 at the first word of an epoch, and their restart is combinational from the
 tag, so this path joins the controller to the bit recovery tables. The
-DISARM that ends a self-test session is registered in ``lvt_seq``. On the
-version before, a query of OpenSTA from every APB input to every register of
+DISARM that ends a self-test session is registered in ``lvt_seq``. On an
+earlier version, a query of OpenSTA from every APB input to every register of
 ``u_bitrec`` and ``u_slot`` found no path, and it was not repeated here.
 
 Every unit is laid out on its own with the small build's parameters. The top
@@ -142,7 +142,7 @@ Unit             Module               Cells   Outputs
 ``lvt_bitrec`` passes only ``SPC`` and ``DECISION_LANES`` down, and
 ``lvt_bitrec_wide`` declares no parameter, so every part takes exactly the
 values it has inside the small build. The seven parts of bit recovery add up
-to 38,087 cells, fewer than the 41,520 of ``lvt_bitrec`` synthesized whole in the version before.
+to 38,087 cells, fewer than the 41,520 of ``lvt_bitrec`` synthesized whole in an earlier version.
 
 The own logic of ``lvt_bitrec`` and of ``lvt_slot`` is not laid out, as the
 top glue is not. In ``lvt_bitrec`` it is the mode decode, the stage 5
@@ -255,8 +255,7 @@ in ns with the parasitics that the flow extracted. Threads are those of the
 flow, and the RTL column gives the commit of the sources. Every row is the
 layout of RTL that this version still holds unchanged for that unit. The
 rows of commits d614503 and 03c6d04 are from earlier work, and the others ran
-in this version's work, on a machine shared with other builds and the CI
-runs, at nice 5 to 15.
+on a machine shared with other builds and the CI runs, at nice 5 to 15.
 
 ===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 Unit         Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads  RTL
@@ -321,7 +320,7 @@ Synthesis of the large build
 and an ideal clock. A run takes about two hours on a shared machine, most of
 it in ABC. It was not run on this version.
 
-The last run was on the version before this one, after the rebuilt bit
+The last run was on an earlier version, after the rebuilt bit
 recovery loop and before the comparator and entry-count observation points
 and the sequencer's per-state first step. It gave 428,554 cells and failed
 its target. The worst path ran from ``penable_i`` through the DISARM decode

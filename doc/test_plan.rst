@@ -414,7 +414,7 @@ We ran the first seven once per build on their seeds from
 those lines. All of them pass, with every record equal to the model's and a
 timestamp error of 0.
 ``disarm_record``, ``long_stall`` and ``bist_frame`` are from the last
-version of the file, and the other four from the version before, which
+version of the file, and the other four from an earlier version, which
 differed only in those three tests.
 
 ==================  ========================================  ========================================
@@ -791,7 +791,7 @@ wrapper gates, so it printed figures per instance rather than per unit
 on such wires counted in neither). The unit now comes from the wire name as
 above, and the sample run of this version passed the check.
 
-The largest undetected groups in the sample of the version before, as a share of
+The largest undetected groups in the sample of an earlier version, as a share of
 all faults, are:
 
 =====================================================  =======
@@ -970,7 +970,7 @@ second build of each top-level testbench without coverage
 (``build/tb-<build>-plain``) and write no coverage file, because coverage
 doubles their run time and they take most of the top-level CPU. Each protocol
 and build has a 250-frame random run that measures instead. In the 2-core run
-of the version before (see Measured runs), 7 bins had been hit by the long
+of an earlier version (see Measured runs), 7 bins had been hit by the long
 random runs and by none of the 45 other runs finished by then: six error
 fields of CAN and LIN and the three-decision word of the large build. The
 2,500-frame runs hit each of them between 1 and 891 times, so the short runs
@@ -1003,7 +1003,7 @@ branches in total, on a covergroup bin with no hit, on a run that left no
 coverage file, on a suite without any file, on a line of a coverage file that
 it cannot parse, and on an exclusion that matches no source line.
 
-The ``make ci`` of this version, over 209 unit and top-level runs, gave
+The ``make ci`` of this version, over 215 unit and top-level runs, gave
 99.6% of lines and 99.2% of branches, with 142 of 142 covergroup bins hit.
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``. Each names the file,
@@ -1219,32 +1219,32 @@ earlier version, ``.ci/run``    8           3,458      15,278    9 to 27      co
 earlier version, fresh clone    8                                14.7 to 30   stopped unfinished
 earlier version, 2 cores        2                                14.7 to 30   stopped unfinished after 16 min
 earlier version, 2 cores        2                                15 to 25     stopped unfinished after 94 min
-version before, ``.ci/run``     8           3,000      10,366    14 to 22     complete, clean clone
-this version, ``.ci/run``       8           917        4,940     12 at end    one new run failed (testbench)
-this version, ``.ci/run``       6 (cores)   1,206      4,814     8 to 13      complete, clean clone
-this version, 2 cores           2           3,219      4,981     2 to 13      complete, clean clone
+earlier version, ``.ci/run``    8           3,000      10,366    14 to 22     complete, clean clone
+version before, ``.ci/run``     8           917        4,940     12 at end    one new run failed (testbench)
+version before, ``.ci/run``     6 (cores)   1,206      4,814     8 to 13      complete, clean clone
+version before, 2 cores         2           3,219      4,981     2 to 13      complete, clean clone
+this version, ``.ci/run``       6 (cores)   1,096      4,887     5.7 at end   complete, clean clone
+this version, 2 cores           2           3,258      5,087     1.8 at end   complete, clean clone
 ==============================  ==========  =========  ========  ===========  ==================================
 
-The runs of this version were ``.ci/run`` on clean clones with an empty
-HOME. The first, with 8 jobs beside a layout, a synthesis, a fault sample
-and the netlist test, failed one new top-level run (``flush_rearm`` small 816) on a testbench
-check that read a BIST_STATUS reply before the clock's own port sample. The
-check was mended and the second run passed every job. It was pinned to six
-cores with ``taskset -c 2-7``, so ``make ci`` took 6 jobs, while the 2-core
-run below held the other two cores and a layout and the full fault
-simulation ran at low priority beside both. Its CPU time is under half of
-that of the version before, at a lower load, and we did not look into the
-cause. The 2-core run was ``.ci/run`` on another clean
-clone, pinned with ``taskset -c 0,1``.
+The two runs of this version were ``.ci/run`` on clean clones with an empty
+HOME, side by side and with nothing else running. One was pinned to six cores
+with ``taskset -c 0-5``, so ``make ci`` took 6 jobs, and the other to the two
+remaining cores with ``taskset -c 6,7``. Both passed every job.
+
+The version before passed in the same way, beside a layout and the full
+fault simulation at low priority, after a first 8-job run had failed one new
+top-level run (``flush_rearm`` small 816) on a testbench check that read a
+BIST_STATUS reply before the clock's own port sample.
 
 The 3,458 s run of an earlier version missed the half-hour aim by almost a
 factor of two. On 2 free cores its CPU time alone needed at least 7,640 s
 (127 minutes), and the
 solver time of the random runs comes on top, so a 2-core run would pass the
 120-minute limit. That figure is a projection, because no 2-core run of
-that version finished. The 2-core run of this version finished in 3,219 s.
+that version finished. The 2-core run of this version finished in 3,258 s.
 
-The version before had two runs of ``.ci/run`` on clean clones with an
+An earlier version had two runs of ``.ci/run`` on clean clones with an
 empty HOME, with two layouts and other builds running beside them. The
 first (3,120 s and 10,504 s of CPU) found the 250-frame ``lin_random`` run of seed 263 in the large build
 failing its own record check, and that run moved to the known list. The

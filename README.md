@@ -94,7 +94,7 @@ against the reference model.
 | Frames missed at minimum gap with holdoff of SPC samples | none | none (`holdoff_gap`) | `make test` |
 | Random frames agreeing with the model | 5,000 per protocol and build | 5,000 per protocol and build, over two seeds (`uart_random`, `spi_random`, `can_random`, `lin_random`, `i2c_random`), and 250 more per protocol and build in a measured run (one of these fails its own check, see Known issues) | `make test` |
 | sigrok-cli cross-check of the model | values exact, positions within a bit plus 2 samples | 1,600 of 1,600 frames, 320 per protocol | `make xcheck` |
-| Line and branch coverage of `rtl/` | 90% each, every cover bin hit | 99.6% of lines and 99.2% of branches over 209 unit and top-level runs (the 2,500-frame random runs do not measure), 142 of 142 bins hit | `make coverage`, `make ci` |
+| Line and branch coverage of `rtl/` | 90% each, every cover bin hit | 99.6% of lines and 99.2% of branches over 215 unit and top-level runs (the 2,500-frame random runs do not measure), 142 of 142 bins hit | `make coverage`, `make ci` |
 | Formal proofs at small sizes | every proof passes | 5 of 5 (3 unbounded, 2 bounded at depths 7 and 8) | `make formal`, `make ci` |
 | Mutants | every one killed or proved equivalent | 41 killed, 0 survived, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows, in one `make ci` of this version | `make mutants`, `make ci` |
 | Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks, uniform sample | at least 90% | 63.6% of a sample of 8,192 of this version's 782,949 collapsed faults (95% interval 62.6% to 64.6%), `lvt_seq` 64.4%, `lvt_tree` 62.2%, missed | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"` |
@@ -106,8 +106,8 @@ against the reference model.
 | Layout of `lvt_seq`, small build | as above | failed in two runs on this version's RTL. After global routing (no overflow) the slow corner had 0.125 ns of setup slack, and the incremental routing after antenna repair then stopped on congestion (GRT-0232), missed | `make pnr-seq` |
 | Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | nine parts pass, least setup slack 1.370 ns (`bitrec_wide`, slow corner). `bitrec_nco` has -2.101 ns of setup slack at the slow corner, missed (the bit recovery loop) | `make pnr` |
 | Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes on this version's RTL, 10 records checked in 483 clocks, nine of them from frames whose decisions are carried into the upper half of the next word. The netlist of the version before gave 1 of the 10 | `make gls` |
-| CI wall time | half an hour | 1,206 s with 6 jobs on 6 cores (4,814 s of CPU) from `.ci/run` on a clean clone with an empty HOME, beside a 2-core CI run, a layout and a fault simulation, met | `make ci` |
-| CI wall time, 2 cores | well inside the 120-minute limit of `.ci/run` | 3,219 s (54 minutes, 4,981 s of CPU) from `.ci/run` on a clean clone pinned to 2 cores, beside the 6-core run above, a layout and a fault simulation, met | `make ci JOBS=2` |
+| CI wall time | half an hour | 1,096 s with 6 jobs on 6 cores (4,887 s of CPU) from `.ci/run` on a clean clone with an empty HOME, beside a 2-core CI run, met | `make ci` |
+| CI wall time, 2 cores | well inside the 120-minute limit of `.ci/run` | 3,258 s (54 minutes, 5,087 s of CPU) from `.ci/run` on a clean clone pinned to 2 cores, beside the 6-core run above, met | `make ci JOBS=2` |
 
 The implementation note gives the unit timing, the layout table and the
 netlist test. The test plan gives the coverage exclusions, the mutant
