@@ -774,8 +774,8 @@ Version                                              Faults simulated   Total  9
 before the test points                               sample of 8,192    37.3%
 first round of test points and mask sets             sample of 8,192    62.3%  61.2% to 63.3%   64.2%    59.9%
 the same                                             all 701,121        61.9%
-comparator state and entry counts added               sample of 8,192    63.9%  62.8% to 64.9%   65.0%    62.0%
-slot controller mends (this one)                     sample of 8,192    63.6%  62.6% to 64.6%   64.4%    62.2%
+comparator state and entry counts added              sample of 8,192    63.9%  62.8% to 64.9%   65.0%    62.0%
+slot controller mends (the RTL of both units now)    sample of 8,192    63.6%  62.6% to 64.6%   64.4%    62.2%
 the same                                             all 782,949        63.6%                   64.7%    62.0%
 ===================================================  =================  =====  ===============  =======  ========
 
