@@ -316,6 +316,8 @@ SPI fields
     word index in the frame.
   - CS release with a partial word gives an abort marker with ``SPI_CS_ABORT``.
     CS release at a word boundary gives no marker.
+  - After a CS release the decoder ignores decisions until the next CS assert
+    that it receives.
   - A bit-rate error gives an abort marker with ``BITRATE_ERR``. The decoder
     then ignores decisions until the next CS assert, and a CS release before
     it gives no marker.
