@@ -66,20 +66,24 @@ module lvt_bitrec_cand
   // restart word on and saturated at the hard-sync threshold.
   logic fresh_q;
   logic [IdleW-1:0] recessive_q, recessive_d, recessive_now, need;
-  logic [SPC-1:0] rise, fall, hard_now, rise_before;
+  logic [SPC-1:0] rise, fall, hard_now, hard_run, hard_fresh, rise_before;
   logic [$clog2(SPC)-1:0] last_rise;
 
+  // The restart comes late in the clock, so both cases of the recessive time
+  // are worked out and the restart only selects the hard-sync edges.
   always_comb begin
     recessive_now = (restart_i || fresh_q) ? '0 : recessive_q;
-    need = (idle_need_i > recessive_now) ? idle_need_i - recessive_now : '0;
+    need = (idle_need_i > recessive_q) ? idle_need_i - recessive_q : '0;
     rise = edge_i & level_i;
     fall = edge_i & ~level_i;
     last_rise = '0;
     for (int pos = 0; pos < SPC; pos++) begin
       rise_before[pos] = (pos == 0) ? 1'b0 : |(rise & SPC'((1 << pos) - 1));
-      hard_now[pos] = can_i && fall[pos] && !rise_before[pos] && (IdleW'(pos) >= need);
+      hard_run[pos] = can_i && fall[pos] && !rise_before[pos] && (IdleW'(pos) >= need);
+      hard_fresh[pos] = can_i && fall[pos] && !rise_before[pos] && (IdleW'(pos) >= idle_need_i);
       if (rise[pos]) last_rise = ($clog2(SPC))'(pos);
     end
+    hard_now = (restart_i || fresh_q) ? hard_fresh : hard_run;
     if (!level_i[SPC-1]) recessive_d = '0;
     else if (|rise) recessive_d = IdleW'(SPC) - IdleW'(last_rise);
     else if (recessive_now + IdleW'(SPC) >= idle_need_i) recessive_d = idle_need_i;

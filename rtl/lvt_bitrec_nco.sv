@@ -76,6 +76,31 @@ module lvt_bitrec_nco
     return (PosBits + 2)'(anchor + Word + 8'sd1);
   endfunction
 
+  // BOUNDS OF A STEP
+  // The resync window and floor of the step after a sample point, each a sum
+  // of that point (or the last decision) and a constant.
+  typedef struct packed {
+    bpos_t [1:0] nominal;
+    bpos_t [1:0] early;
+    bpos_t [1:0] late;
+    bpos_t [3:0] low;
+    bpos_t [2:0] high;
+    bpos_t       floor_pos;
+  } bounds_t;
+
+  function automatic bounds_t moved(bpos_t base, bounds_t offset);
+    bounds_t bounds;
+    for (int carry = 0; carry < 2; carry++) begin
+      bounds.nominal[carry] = plus(base, offset.nominal[carry]);
+      bounds.early[carry] = plus(base, offset.early[carry]);
+      bounds.late[carry] = plus(base, offset.late[carry]);
+    end
+    for (int index = 0; index < 4; index++) bounds.low[index] = plus(base, offset.low[index]);
+    for (int index = 0; index < 3; index++) bounds.high[index] = plus(base, offset.high[index]);
+    bounds.floor_pos = plus(base, offset.floor_pos);
+    return bounds;
+  endfunction
+
   // STATE
   nco_mode_e mode_q;
   logic far_q;  // this word takes its positions from the wide count
@@ -108,6 +133,35 @@ module lvt_bitrec_nco
     end
   end
 
+  // BOUND CONSTANTS
+  // The bounds after a point moved by a nominal, early or late step are the
+  // point plus a constant, so later steps add no chain of two sums.
+  bounds_t unit_bounds;
+  bounds_t [2:0][1:0] shift;  // early, late, nominal by carry
+  bounds_t far_bounds;
+
+  always_comb begin
+    for (int carry = 0; carry < 2; carry++) begin
+      unit_bounds.nominal[carry] = timing_i.nominal[carry];
+      unit_bounds.early[carry] = timing_i.early[carry];
+      unit_bounds.late[carry] = timing_i.late[carry];
+    end
+    unit_bounds.low = timing_i.low;
+    unit_bounds.high = timing_i.high;
+    unit_bounds.floor_pos = 8'sd6;
+    for (int carry = 0; carry < 2; carry++) begin
+      shift[0][carry] = moved(timing_i.early[carry], unit_bounds);
+      shift[1][carry] = moved(timing_i.late[carry], unit_bounds);
+      shift[2][carry] = moved(timing_i.nominal[carry], unit_bounds);
+    end
+    far_bounds.nominal = {2{far_i.nominal}};
+    far_bounds.early = {2{far_i.early}};
+    far_bounds.late = {2{far_i.late}};
+    far_bounds.low = {4{far_i.low}};
+    far_bounds.high = {3{far_i.high}};
+    far_bounds.floor_pos = Old;
+  end
+
   // STEPS
   // Old-epoch words that follow a commit meet the new constants with the old
   // state, which can place a point before the word. Such a step ends the word
@@ -126,6 +180,9 @@ module lvt_bitrec_nco
   logic [2:0] clamps;
   logic [3:0] left;
   decision_t [DECISION_LANES-1:0] decision;
+  search_entry_t ahead_search;  // entry of the next step, picked by the outcome
+  hunt_entry_t ahead_hunt;
+  bounds_t ahead_bounds;
 
   always_comb begin
     for (int index = 0; index < SPC; index++) begin
@@ -155,6 +212,9 @@ module lvt_bitrec_nco
     pending_far = 1'b0;
     far_carried = 1'b0;
     decision = '0;
+    ahead_search = '0;
+    ahead_hunt = '0;
+    ahead_bounds = '0;
 
     if (kind == MODE_LOCK && far_now) begin
       pending = far_ready_q ? far_i.point : bpos_t'(SatHigh);
@@ -170,7 +230,7 @@ module lvt_bitrec_nco
       bit_case_t bits;
       logic decide, use_hunt, value, mark, edge_event;
       bpos_t next_last, next_point, nominal, early, late, floor_pos;
-      bpos_t nominal_floor, early_floor, late_floor, next_floor;
+      bpos_t nominal_floor, early_floor, late_floor;
       bpos_t [1:0] nominal_case, early_case, late_case;
       bpos_t [3:0] low_case;
       bpos_t [2:0] high_case;
@@ -180,6 +240,17 @@ module lvt_bitrec_nco
       logic in_window, below, above;
       logic [1:0] move;
       logic [SPC-1:0] next_hot, nominal_hot, early_hot, late_hot;
+      // Outcomes of a search step: edge, early clamp, late clamp, nominal
+      bpos_t [3:0] out_last, out_point;
+      logic [3:0][SPC-1:0] out_hot;
+      logic [3:0] out_value, out_low, out_here, out_out;
+      search_entry_t [3:0] out_search;
+      hunt_entry_t [3:0] out_hunt;
+      logic [3:0] outcome;
+      search_entry_t next_search;
+      hunt_entry_t next_hunt;
+      bounds_t here, next_bounds, direct, general;
+      bounds_t [3:0] out_bounds;
 
       decide = 1'b0;
       use_hunt = 1'b0;
@@ -205,13 +276,29 @@ module lvt_bitrec_nco
       nominal_floor = '0;
       early_floor = '0;
       late_floor = '0;
-      next_floor = '0;
       next_hot = '0;
       nominal_hot = '0;
       early_hot = '0;
       late_hot = '0;
       next_last = '0;
       next_point = '0;
+      out_last = '0;
+      out_point = '0;
+      out_hot = '0;
+      out_value = '0;
+      out_low = '0;
+      out_here = '0;
+      out_out = '0;
+      out_search = '0;
+      out_hunt = '0;
+      outcome = '0;
+      next_search = '0;
+      next_hunt = '0;
+      here = '0;
+      next_bounds = '0;
+      direct = '0;
+      general = '0;
+      out_bounds = '0;
       hunt = hunt_word_i[SPC];
       entry = search_i[0];
       bits = from_edge ? timing_i.edge_case[steps] : word_case[steps];
@@ -231,6 +318,12 @@ module lvt_bitrec_nco
                 next_last = pending;
                 next_hot = pending_hot;
                 next_point = point;
+                if (step + 1 < DECISION_LANES) begin
+                  next_search = pick_search(pending_hot, search_this);
+                  next_hunt = pick_hunt(pending_hot, hunt_this);
+                  next_bounds = moved(point, unit_bounds);
+                  next_bounds.floor_pos = plus(pending, 8'sd6);
+                end
                 value = |(pending_hot & level_i);
                 mark = sof;
                 if (start) left = timing_i.frame_bits;
@@ -248,27 +341,33 @@ module lvt_bitrec_nco
           end
           MODE_HUNT: begin
             use_hunt = 1'b1;
-            hunt = (step == 0) ? pick_hunt(last_hot, hunt_last) : pick_hunt(last_hot, hunt_this);
+            hunt = (step == 0) ? pick_hunt(last_hot, hunt_last) : ahead_hunt;
           end
           default: begin
             // search the window after the last decision
-            if (step != 0) entry = pick_search(last_hot, search_this);
+            if (step != 0) entry = ahead_search;
             else if (!far_now) entry = pick_search(last_hot, search_last);
             // Every carry case is summed and compared at once, and the case of
             // the bit only picks among the results. A point used here lies in
             // this or the last word, so the sums need no saturation.
+            if (step != 0) here = ahead_bounds;
+            else if (far_now) here = far_bounds;
+            else begin
+              here = moved(point, unit_bounds);
+              here.floor_pos = plus(last, 8'sd6);
+            end
             for (int carry = 0; carry < 2; carry++) begin
-              nominal_case[carry] = far_now ? far_i.nominal : plus(point, timing_i.nominal[carry]);
-              early_case[carry] = far_now ? far_i.early : plus(point, timing_i.early[carry]);
-              late_case[carry] = far_now ? far_i.late : plus(point, timing_i.late[carry]);
+              nominal_case[carry] = here.nominal[carry];
+              early_case[carry] = here.early[carry];
+              late_case[carry] = here.late[carry];
               window_case[carry] = entry.edge_pos <= nominal_case[carry];
             end
             for (int index = 0; index < 4; index++) begin
-              low_case[index] = far_now ? far_i.low : plus(point, timing_i.low[index]);
+              low_case[index] = here.low[index];
               below_case[index] = entry.edge_pos < low_case[index];
             end
             for (int index = 0; index < 3; index++) begin
-              high_case[index] = far_now ? far_i.high : plus(point, timing_i.high[index]);
+              high_case[index] = here.high[index];
               above_case[index] = entry.edge_pos > high_case[index];
             end
             nominal = nominal_case[bits.next];
@@ -277,16 +376,51 @@ module lvt_bitrec_nco
             in_window = window_case[bits.next];
             below = below_case[bits.start+2'(bits.frac)];
             above = above_case[bits.start];
-            floor_pos = far_now ? Old : last + 8'sd6;
+            floor_pos = here.floor_pos;
             // Each point is set against the floor before the edge is classified
             nominal_floor = (nominal < floor_pos) ? floor_pos : nominal;
             early_floor = (early < floor_pos) ? floor_pos : early;
             late_floor = (late < floor_pos) ? floor_pos : late;
-            next_floor = nominal_floor;
             nominal_hot = hot_of(nominal_floor);
             early_hot = hot_of(early_floor);
             late_hot = hot_of(late_floor);
             next_hot = nominal_hot;
+
+            // Every outcome is worked out before the edge is classified, and
+            // the classification only selects, which keeps the compares and
+            // the next table picks off the chain of steps.
+            out_last[0] = entry.decision;
+            out_point[0] = entry.point;
+            out_hot[0] = hot_of(entry.decision);
+            out_value[0] = entry.value;
+            out_last[1] = early_floor;
+            out_point[1] = early;
+            out_hot[1] = early_hot;
+            out_last[2] = late_floor;
+            out_point[2] = late;
+            out_hot[2] = late_hot;
+            out_last[3] = nominal_floor;
+            out_point[3] = nominal;
+            out_hot[3] = nominal_hot;
+            for (int index = 0; index < 4; index++) begin
+              if (index != 0) out_value[index] = |(out_hot[index] & level_i);
+              out_low[index] = out_last[index] < 0;
+              out_here[index] = out_last[index] < Word;
+              out_out[index] = out_last[index] >= View;
+              if (step + 1 < DECISION_LANES) begin
+                out_search[index] = pick_search(out_hot[index], search_this);
+                out_hunt[index] = pick_hunt(out_hot[index], hunt_this);
+                if (index == 0) begin
+                  out_bounds[index] = moved(entry.point, unit_bounds);
+                  out_bounds[index].floor_pos = plus(entry.decision, 8'sd6);
+                end else begin
+                  direct = moved(point, shift[index-1][bits.next]);
+                  general = moved(out_point[index], unit_bounds);
+                  out_bounds[index] = far_now ? general : direct;
+                  if (out_point[index] < floor_pos) out_bounds[index].floor_pos = plus(floor_pos, 8'sd6);
+                end
+              end
+            end
 
             if (in_window && !entry.found) begin
               // window reaches past the view
@@ -294,41 +428,50 @@ module lvt_bitrec_nco
             end else if (in_window && (can_i && entry.hard || (!below && !above))) begin
               edge_event = 1'b1;
               mark = can_i && entry.hard;
+              outcome = 4'b0001;
             end else if (in_window && below) begin
               move = 2'd1;
-              next_point = early;
-              next_floor = early_floor;
-              next_hot = early_hot;
+              outcome = 4'b0010;
             end else if (in_window) begin
               move = 2'd2;
-              next_point = late;
-              next_floor = late_floor;
-              next_hot = late_hot;
+              outcome = 4'b0100;
             end else begin
               move = 2'd3;
-              next_point = nominal;
+              outcome = 4'b1000;
             end
 
             if (running) begin
+              next_last = '0;
+              next_point = '0;
+              next_hot = '0;
+              value = 1'b0;
+              next_search = '0;
+              next_hunt = '0;
+              for (int index = 0; index < 4; index++) begin
+                if (outcome[index]) begin
+                  next_last = next_last | out_last[index];
+                  next_point = next_point | out_point[index];
+                  next_hot = next_hot | out_hot[index];
+                  value = value | out_value[index];
+                  next_search = next_search | out_search[index];
+                  next_hunt = next_hunt | out_hunt[index];
+                  next_bounds = next_bounds | out_bounds[index];
+                end
+              end
               if (edge_event) begin
-                next_point = entry.point;
-                next_last = entry.decision;
-                next_hot = hot_of(entry.decision);
                 from_edge = 1'b1;
                 edge_origin = entry.edge_pos;
                 steps = '0;
                 clamps = '0;
               end else begin
-                next_last = next_floor;
                 steps = steps + 2'd1;
                 if (move == 2'd1) clamps = clamps - 3'd1;
                 if (move == 2'd2) clamps = clamps + 3'd1;
               end
-              if (next_last < 0) begin
+              if (|(outcome & out_low)) begin
                 running = 1'b0;
-              end else if (next_last < Word) begin
+              end else if (|(outcome & out_here)) begin
                 decide = 1'b1;
-                value = edge_event ? entry.value : |(next_hot & level_i);
               end else begin
                 // decision in a later word
                 running = 1'b0;
@@ -338,7 +481,7 @@ module lvt_bitrec_nco
                 point = next_point;
                 sof = mark;
                 start = 1'b0;
-                pending_far = next_last >= View;
+                pending_far = |(outcome & out_out);
               end
             end
           end
@@ -352,6 +495,12 @@ module lvt_bitrec_nco
               next_last = hunt.decision;
               next_hot = hot_of(hunt.decision);
               next_point = hunt.point;
+              if (step + 1 < DECISION_LANES) begin
+                next_search = pick_search(next_hot, search_this);
+                next_hunt = pick_hunt(next_hot, hunt_this);
+                next_bounds = moved(hunt.point, unit_bounds);
+                next_bounds.floor_pos = plus(hunt.decision, 8'sd6);
+              end
               value = 1'b0;
               mark = 1'b1;
               left = timing_i.frame_bits;
@@ -390,6 +539,9 @@ module lvt_bitrec_nco
           decision[step].pos = {{(PosW - PosBits) {1'b0}}, next_last[PosBits-1:0]};
           last = next_last;
           last_hot = next_hot;
+          ahead_search = next_search;
+          ahead_hunt = next_hunt;
+          ahead_bounds = next_bounds;
           point = next_point;
           far_now = 1'b0;
           sof = 1'b0;

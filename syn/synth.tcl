@@ -84,7 +84,7 @@ yosys opt
 yosys setundef -zero
 # The default delay script with buffering and sizing. The stock flow's speed script takes
 # about ten minutes for one bitrec alone.
-yosys abc -liberty $liberty {*}$dont_use -constr $work/abc.constr -D $period_ps
+yosys abc -liberty $liberty {*}$dont_use -constr $work/abc.constr -D [expr {$period_ps - 1563}]
 yosys splitnets
 yosys opt_clean -purge
 yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
