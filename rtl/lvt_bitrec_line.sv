@@ -95,7 +95,7 @@ module lvt_bitrec_line
   logic restart;
   logic low_now, idle_now, any_edge, end_level;
   count_t idle_count;
-  logic [SPC-1:0] first_edge, last_edge;
+  logic [SPC-1:0] first_edge, last_edge, hunt_run, hunt_fresh;
   logic [PosBits-1:0] first_pos, last_pos;
 
   always_comb begin
@@ -117,9 +117,12 @@ module lvt_bitrec_line
         && (count_t'(first_pos) >= missing(break_need_q, low_count_q));
     break_pos_o = PosW'(first_pos);
 
-    // idle wait: only the first edge of a word can follow a long enough high run
-    hunt_ok_o = (idle_now || !idle_wait_i) ? '1 :
-        first_edge & reached(missing(idle_need_q, idle_count));
+    // idle wait: only the first edge of a word can follow a long enough high run.
+    // The restart comes late in the clock and only selects between its two cases.
+    hunt_run = (idle_done_q || !idle_wait_i) ? '1 :
+        first_edge & reached(missing(idle_need_q, idle_count_q));
+    hunt_fresh = !idle_wait_i ? '1 : first_edge & reached(missing(idle_need_q, '0));
+    hunt_ok_o = restart ? hunt_fresh : hunt_run;
 
     // next word
     if (any_edge) begin
