@@ -51,6 +51,13 @@ ifeq ($(PNR_UNIT),bitrec_time)
 export GPL_TIMING_DRIVEN = 0
 endif
 
+# The sequencer's incremental global routing after antenna repair stopped on
+# congestion at 40% utilization, so it gets a larger core and a lower density.
+ifeq ($(PNR_UNIT),seq)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
+
 # PLACEMENT
 # One free site on each side of every cell. Register banks placed abutted left too few
 # Metal2 access points between neighbouring pins, and the detailed router did not
