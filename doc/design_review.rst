@@ -285,8 +285,9 @@ took one of three decision steps, and a CAN frame lost after an error frame.
        against 14.0 ns usable with the wire margin.
      - high
      - The candidate stage tabulates the step outcomes for every start
-       position, and the loop chains up to three table picks.
-     - ``make synth-unit`` on ``lvt_slot``. Not met: the rebuilt loop still
-       has 8-bit compares in each step and reaches -0.990 ns with 46,252
-       cells of bit recovery per slot (see the implementation note, Unit
-       timing).
+       position, and the loop chains up to three table picks. Each step
+       works out the next entries and bounds of every outcome in parallel,
+       so the classification only selects.
+     - ``make synth-unit`` on ``lvt_slot``. Not met: the loop reaches
+       0.975 ns against the 1.56 ns kept for wires, with 65,478 cells of bit
+       recovery per slot (see the implementation note, Unit timing).

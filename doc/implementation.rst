@@ -4,7 +4,7 @@ Implementation
 The block is built for IHP SG13G2 with the stock OpenROAD flow scripts at one
 64 MHz clock (15.625 ns). The large build is synthesized and timed as a whole
 but not laid out. The small build is laid out unit by unit, because the whole
-small top has 127,722 cells after synthesis (``make synth-small``), far over
+small top has 137,561 cells after synthesis (``make synth-small``), far over
 the 40,000 cells that one layout run may take.
 
 Units and sizes
@@ -20,35 +20,37 @@ the slot's own logic.
 =============  =======  ==============  ======================
 Unit           Cells    Area (µm²)      Setup slack, slow (ns)
 =============  =======  ==============  ======================
-lvt_front      5,056    69,987          11.150
-lvt_bitrec     53,615   715,096         3.058
-lvt_dec_async  3,617    39,070          8.538
+lvt_front      5,050    69,907          11.336
+lvt_bitrec     63,513   816,623         3.898
+lvt_dec_async  3,617    39,070          8.537
 lvt_dec_sync   2,087    21,570          9.344
-lvt_fe_reg     1,556    23,468          7.375
-lvt_slot       762      7,628           13.274
-lvt_tree       14,895   172,530         7.712
-lvt_seq        19,648   254,596         5.675
-lvt_stamp      931      16,614          6.048
-lvt_regs       11,908   249,893         9.285
-lvt_bist       12,343   203,943         8.367
-top glue       1,304    22,642          10.820
-whole top      127,722  1,797,037       3.058
+lvt_fe_reg     1,556    23,468          7.603
+lvt_slot       762      7,628           13.342
+lvt_tree       14,832   171,585         7.761
+lvt_seq        19,604   253,963         5.650
+lvt_stamp      931      16,614          6.250
+lvt_regs       11,985   250,221         9.391
+lvt_bist       12,320   203,978         8.482
+top glue       1,304    22,642          10.838
+whole top      137,561  1,897,269       3.898
 =============  =======  ==============  ======================
 
-Setup is met at both corners (3.058 ns slow, 8.326 ns fast) and hold at
-both (0.107 ns at the fast corner). The worst path runs from the word tag
-of ``lvt_front`` through the restart of slot 0's controller into the hunt
-table of its bit recovery, 49 cells. The slot controllers restart every slot
-at the first word of an epoch, and their restart is combinational from the
-tag, so this path joins the controller to the bit recovery tables. The
-DISARM that ends a self-test session is registered in ``lvt_seq``. On an
-earlier version, a query of OpenSTA from every APB input to every register of
-``u_bitrec`` and ``u_slot`` found no path, and it was not repeated here.
+Setup is met at both corners (3.898 ns slow, 8.311 ns fast) and hold at
+both (0.107 ns at the fast corner). The worst path is the bit recovery loop
+of slot 1, from ``u_nco.far_q`` to ``u_nco.resume_q[0]`` through 37 cells.
+The restart path from the word tag of ``lvt_front`` through the slot
+controllers into the bit recovery tables, which was the worst in the version
+before (3.058 ns), now ends in a select at the end of the candidate stage and
+of ``lvt_bitrec_line``. The DISARM that ends a self-test session is
+registered in ``lvt_seq``. On an earlier version, a query of OpenSTA from
+every APB input to every register of ``u_bitrec`` and ``u_slot`` found no
+path, and it was not repeated here.
 
 Every unit is laid out on its own with the small build's parameters. The top
-glue (``lvt_top`` and ``lvt_rst_sync``) is not laid out. Bit recovery of one
-slot has 41,520 cells in the flow's own synthesis, past the 40,000 cells of
-one layout run, so the slot is laid out in parts (see Layout flow).
+glue (``lvt_top`` and ``lvt_rst_sync``) is not laid out. The seven parts of
+bit recovery of one slot have 48,735 cells in the flow's own synthesis, past
+the 40,000 cells of one layout run, so the slot is laid out in parts (see
+Layout flow).
 
 Unit timing
 -----------
@@ -56,46 +58,58 @@ Unit timing
 ``make synth-unit`` synthesizes and times each unit alone with the large
 build's parameters (Yosys with the slang front end, IHP SG13G2 cells, OpenSTA
 without placement, slow corner, 15.625 ns clock). Every unit must keep
-1.56 ns of setup slack for wires. The ``lvt_slot`` and ``lvt_seq`` rows are
-from this version's RTL. The RTL of ``lvt_tree`` and ``lvt_bist`` is unchanged
-since their rows, ``lvt_regs`` is from before the one-line change to its MODE
-copy (commit d614503), and ``lvt_front`` is from an earlier version.
-``lvt_stamp`` has no row of its own.
+1.56 ns of setup slack for wires. Every row is from one run of this
+version's RTL and script. ``lvt_stamp`` has no row of its own.
 
 =========================================================  =======  ======================
 Unit                                                       Cells    Setup slack, slow (ns)
 =========================================================  =======  ======================
-lvt_slot (bit recovery, decoders, field-event register)    51,770   -0.849
-bit recovery inside one slot                               46,270
+lvt_slot (bit recovery, decoders, field-event register)    70,978   0.975
+bit recovery inside one slot                               65,478
+lvt_bitrec alone                                           65,559   0.945
 lvt_seq                                                    107,904  2.022
 lvt_tree                                                   64,199   4.501
 lvt_bist                                                   25,925   2.095
-lvt_regs                                                   22,083   6.686
-lvt_front                                                  21,067   8.897
+lvt_regs                                                   22,110   6.789
+lvt_front                                                  20,981   8.939
 =========================================================  =======  ======================
 
 Hold slack is at least 0.107 ns at the fast corner in every unit.
 
-Bit recovery misses the target in both slack and size. The loop was rebuilt
-on tabulated steps, and its worst path runs from ``u_nco.mode_q[3]`` to
-``u_nco.point_q[7]`` through 71 cells and the three chained steps, with 74
-failing endpoints and -18.3 ns of total negative slack. Its 46,270 cells per
-slot are over the 20,000 that the rebuilt loop aimed at. The figure moves by
-about 0.1 ns between versions that add no logic. The version before this one
-gave -0.887 ns, and eqy proves its ``lvt_bitrec`` equivalent to this one's,
-whose parts synthesis reads unchanged. The input path from ``restart_i`` into the hunt table is close to
-critical and fell to -0.833 ns in one of these runs.
-The best of four synthesis runs of this structure gave -0.732 ns, on a
-version with two faults that were fixed later, and the loop before the
-rebuild had -0.412 ns with 50,742 cells. Each step still compares 8-bit
-positions against the resync bounds, and the three registered tables hold
-about 3,100 flip-flops. Narrower entries, and a lookup of the next step's
-entry for each outcome in parallel, are the next things to try.
+Bit recovery misses the target in both slack and size. Each search step of
+the loop works out every outcome (edge, early clamp, late clamp, nominal)
+before the edge is classified. For each outcome it picks the next step's
+search and hunt entries and sums the next step's bounds, so the
+classification only selects, and the chain of steps holds one compare and one
+select per step. The first step of a word starts from the registered state.
+The candidate stage and ``lvt_bitrec_line`` let the slot restart select
+between two precomputed cases at the end, because the restart arrives late
+in the clock. The worst path runs from ``u_nco.far_q`` to
+``u_nco.point_q[7]`` through 69 cells with 0.975 ns of slack. The figures of
+``lvt_slot`` on the way were these:
 
-``syn/synth.tcl`` gives ABC the whole 15.625 ns period as its delay target.
-ABC stops improving a path once its own estimate is under the period, so the
-1.56 ns for wires is met or missed by the mapping as it falls. This may be
-why the slack of an unchanged unit moved between runs.
+================================================  =========  ====================
+Version of the loop                               ABC goal   Slack, slow (ns)
+================================================  =========  ====================
+one table pick, compare and sum per step          15.625 ns  -0.849
+the same                                          14.063 ns  -0.179
+next entries picked for every outcome             14.063 ns  0.761
+bounds summed for every outcome as well           14.063 ns  1.039 (restart path 0.833)
+restart selects at the end (this version)         14.063 ns  0.975
+================================================  =========  ====================
+
+A variant that also compared the far and the near view separately in the
+first step gave 1.026 ns. It was not kept, because the gain is within the
+spread of ABC between runs and its layout was not run. Bit recovery now has
+65,478 cells per slot, against 46,270 before and the 20,000 that the rebuilt
+loop aimed at. The parallel outcomes account for the growth.
+
+``syn/synth.tcl`` gives ABC the period less the 1.56 ns kept for wires
+(14.063 ns) as its delay target, so a mapping that meets ABC's own estimate
+also keeps the margin. With the whole period as its target ABC stopped
+improving a path once it was under 15.625 ns, and ``lvt_slot`` had 0.67 ns
+less slack on the same RTL (first two rows above). The layout flow's own
+synthesis keeps the flow's target, which it takes from the SDC clock.
 
 The comparator area was not reduced. A version with per-weight tables of
 ``A`` and ``B`` was larger, with 67,077 cells against 63,480 for ``lvt_tree``.
@@ -116,8 +130,8 @@ that reads the sources prints them ahead of the synthesis log, for example
 table of the finished ones.
 
 ``lvt_slot`` is over the 40,000 cells that one layout run may take (see
-Results), and so is ``lvt_bitrec`` alone, with 41,520 cells after the flow's
-synthesis. The slot is therefore laid out as the sub-modules of bit recovery, both
+Results), and so is ``lvt_bitrec`` alone, with 41,408 cells after the flow's
+synthesis on the version before this one. The slot is therefore laid out as the sub-modules of bit recovery, both
 decoders and the field-event register, and ``make pnr`` lists these ten
 units in place of ``slot``. No module between ``lvt_bitrec`` and its
 sub-modules groups them, and the RTL is laid out as written, so every
@@ -127,10 +141,10 @@ sub-module is a unit of its own. The cells below come from the flow's own
 ===============  ===================  ======  =======================================
 Unit             Module               Cells   Outputs
 ===============  ===================  ======  =======================================
-``bitrec_cand``  ``lvt_bitrec_cand``  13,225  registered (search and hunt tables)
-``bitrec_nco``   ``lvt_bitrec_nco``   8,891   decisions combinational, origin registered
+``bitrec_cand``  ``lvt_bitrec_cand``  13,089  registered (search and hunt tables)
+``bitrec_nco``   ``lvt_bitrec_nco``   20,061  decisions combinational, origin registered
 ``bitrec_time``  ``lvt_bitrec_time``  6,123   registered
-``bitrec_line``  ``lvt_bitrec_line``  4,862   combinational
+``bitrec_line``  ``lvt_bitrec_line``  4,476   combinational
 ``bitrec_wide``  ``lvt_bitrec_wide``  4,155   registered
 ``bitrec_i2c``   ``lvt_bitrec_i2c``   470     combinational
 ``bitrec_spi``   ``lvt_bitrec_spi``   361     combinational
@@ -142,7 +156,7 @@ Unit             Module               Cells   Outputs
 ``lvt_bitrec`` passes only ``SPC`` and ``DECISION_LANES`` down, and
 ``lvt_bitrec_wide`` declares no parameter, so every part takes exactly the
 values it has inside the small build. The seven parts of bit recovery add up
-to 38,087 cells, fewer than the 41,520 of ``lvt_bitrec`` synthesized whole in an earlier version.
+to 48,735 cells.
 
 The own logic of ``lvt_bitrec`` and of ``lvt_slot`` is not laid out, as the
 top glue is not. In ``lvt_bitrec`` it is the mode decode, the stage 5
@@ -170,6 +184,9 @@ The settings common to every unit are:
   placement density of 0.60. This keeps every core at the 100 µm or more
   that the power ring needs except that of ``bitrec_spi`` (93.6 x 90.7 µm),
   where the power grid step still ran with no warning
+- ``lvt_seq`` only: core utilization 30% and a placement density of 0.45. At
+  40% and 0.60 its incremental global routing after antenna repair stopped
+  twice with GRT-0232 (routing congestion too high)
 - the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners, hold repaired
   with a margin of 0.2 ns
 - one free site on each side of every cell in global and detailed placement
@@ -257,110 +274,96 @@ layout of RTL that this version still holds unchanged for that unit. The
 rows of commits d614503 and 03c6d04 are from earlier work, and the others ran
 on a machine shared with other builds and the CI runs, at nice 5 to 15.
 
-===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
-Unit         Cells   Placed  Area (µm²)  Util.  Die (µm)       Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads  RTL
-===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
-lvt_stamp    1,035   1,329   21,791      0.49   253.9 x 253.9  9.318       11.255      0.436      0.191      0    0         7        1        1a8c628
-lvt_front    6,131   6,434   86,808      0.43   490.4 x 490.4  8.301       10.826      0.464      0.192      0    0         59       1        9e8dce1
-lvt_regs     13,240  16,035  296,052     0.45   854.4 x 854.4  1.537       6.288       0.465      0.192      0    0         159      2        d614503
-lvt_bist     13,554  16,786  257,425     0.47   783.4 x 783.4  1.592       8.191       0.461      0.185      0    0         34       2        9e8dce1
-lvt_tree     18,488  18,719  216,391     0.40   774.8 x 774.8  2.989       7.781       0.508      0.207      0    0         208      3        03c6d04
-bitrec_cand  13,225  15,358  203,220     0.45   716.0 x 716.0  1.450       8.218       0.464      0.192      0    0         74       1        9e8dce1
-bitrec_nco   8,891   13,026  133,614     0.55   537.7 x 537.7  -2.101      4.914       0.483      0.201      0    0         126      1        c07857c
-bitrec_time  6,123   7,693   99,400      0.47   500.9 x 500.9  2.945       8.729       0.583      0.258      0    0         35       1        9e8dce1
-bitrec_line  4,862   4,770   51,901      0.40   401.2 x 401.2  2.631       6.959       0.510      0.208      0    0         27       1        c07857c
-bitrec_wide  4,155   4,674   50,923      0.44   383.3 x 383.3  1.370       8.181       0.467      0.194      0    0         28       1        9e8dce1
-bitrec_spi   361     422     4,006       0.47   134.1 x 134.1  5.710       7.926       0.455      0.229      0    0         19       2        03c6d04
-bitrec_i2c   470     511     4,915       0.43   148.8 x 148.8  5.042       7.692       0.339      0.189      0    0         19       2        03c6d04
-dec_async    2,330   2,290   24,663      0.41   288.2 x 288.2  2.087       6.500       0.419      0.200      0    0         120      2        03c6d04
-dec_sync     1,381   1,446   14,582      0.43   227.6 x 227.6  2.715       6.762       0.444      0.200      0    0         84       2        03c6d04
-fe_reg       1,140   1,800   22,243      0.61   234.8 x 234.8  8.979       11.098      0.465      0.226      0    0         8        1        9e8dce1
-===========  ======  ======  ==========  =====  =============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
+===========  ======  ======  ==========  =====  ===============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
+Unit         Cells   Placed  Area (µm²)  Util.  Die (µm)         Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads  RTL
+===========  ======  ======  ==========  =====  ===============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
+lvt_stamp    1,035   1,329   21,791      0.49   253.9 x 253.9    9.318       11.255      0.436      0.191      0    0         7        1        1a8c628
+lvt_front    6,131   6,434   86,808      0.43   490.4 x 490.4    8.301       10.826      0.464      0.192      0    0         59       1        9e8dce1
+lvt_regs     13,240  16,035  296,052     0.45   854.4 x 854.4    1.537       6.288       0.465      0.192      0    0         159      2        d614503
+lvt_bist     13,554  16,786  257,425     0.47   783.4 x 783.4    1.592       8.191       0.461      0.185      0    0         34       2        9e8dce1
+lvt_tree     18,488  18,719  216,391     0.40   774.8 x 774.8    2.989       7.781       0.508      0.207      0    0         208      3        03c6d04
+lvt_seq      22,019  24,376  322,847     0.34   1011.3 x 1011.3  0.129       6.760       0.470      0.193      0    0         51       4        77a296a
+bitrec_cand  13,089  14,676  197,946     0.43   716.9 x 716.9    0.943       8.037       0.461      0.191      0    0         66       2        bb91bdf
+bitrec_time  6,123   7,693   99,400      0.47   500.9 x 500.9    2.945       8.729       0.583      0.258      0    0         35       1        9e8dce1
+bitrec_line  4,476   4,374   48,136      0.40   388.2 x 388.2    3.337       7.697       0.434      0.201      0    0         39       1        b11d983
+bitrec_wide  4,155   4,674   50,923      0.44   383.3 x 383.3    1.370       8.181       0.467      0.194      0    0         28       1        9e8dce1
+bitrec_spi   361     422     4,006       0.47   134.1 x 134.1    5.710       7.926       0.455      0.229      0    0         19       2        03c6d04
+bitrec_i2c   470     511     4,915       0.43   148.8 x 148.8    5.042       7.692       0.339      0.189      0    0         19       2        03c6d04
+dec_async    2,330   2,290   24,663      0.41   288.2 x 288.2    2.087       6.500       0.419      0.200      0    0         120      2        03c6d04
+dec_sync     1,381   1,446   14,582      0.43   227.6 x 227.6    2.715       6.762       0.444      0.200      0    0         84       2        03c6d04
+fe_reg       1,140   1,800   22,243      0.61   234.8 x 234.8    8.979       11.098      0.465      0.226      0    0         8        1        9e8dce1
+===========  ======  ======  ==========  =====  ===============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 
-Every unit but ``bitrec_nco`` meets every target. ``bitrec_time`` was placed without timing-driven global placement
-(see ``syn/config.mk``), because the resizer of that step stopped with
-RSZ-2008 on a flop output of wide fanout.
+Every unit in the table meets every target. ``bitrec_time`` was placed
+without timing-driven global placement (see ``syn/config.mk``), because the
+resizer of that step stopped with RSZ-2008 on a flop output of wide fanout.
 
-``bitrec_nco`` fails its setup target at the slow corner. The worst path runs
-from the input ``far_i[10]``, which the SDC gives 3.125 ns of the period,
-through the chained steps of the loop into ``last_hot_q[6]``. In the slot that
-input comes from a flop of ``lvt_bitrec_wide``, so the budget is pessimistic
-by about 2.6 ns, but the same loop already misses 1.56 ns before placement in
-``make synth-unit`` (see Unit timing). This is the bit recovery miss, not a
-new fault.
+``bitrec_nco`` has no finished layout on this version's RTL, which has
+20,061 cells after the flow's synthesis (8,891 before the outcomes were
+worked out in parallel). Its run with three threads placed it at 40%
+utilization, and global routing had no overflow at first. The repair after
+global routing left -0.396 ns of setup slack at the slow corner (from
+-2.603 ns) on 14 endpoints, the worst of them the decision output
+``decision_o[12]``, whose budget in the SDC is a fifth of the period. The
+incremental global routing after that repair then stopped with GRT-0116
+(congestion). The layout of the RTL before had -2.101 ns at the slow corner
+on the path from ``far_i[10]``. No second run of this RTL was made, so the
+larger core that let ``lvt_seq`` route was not tried on it.
 
 In ``lvt_regs`` the worst setup path at the slow corner is the APB read from
 ``paddr_i[5]`` through the read multiplexer to ``prdata_o[23]``. It goes from
 input to output, so it spends the budgets of both sides. The input paths of
 every unit carry hold buffers for the pessimistic minimum input delay.
 
-The detailed router converged in four to nine passes in every other unit. In
-``bitrec_nco`` one violation stayed from the sixth to the seventeenth pass,
-and the router cleared it in the twentieth. Antenna repair inserted a few
-diodes where needed, and the router closed again with no violation.
+The detailed router converged in four to nine passes in every unit. In an
+earlier layout of ``bitrec_nco`` one violation stayed from the sixth to the
+seventeenth pass, and the router cleared it in the twentieth.
 
-The layout of ``lvt_seq`` on this version's RTL (22,019 cells after synthesis)
-has not finished. Its first run, with three threads,
-placed and routed globally with no overflow, and after the repair that
-follows global routing the slow corner had 0.125 ns of setup slack and the
-fast corner 0.202 ns of hold slack, with the parasitics of global routing.
-Antenna repair then inserted 136 diodes, and the incremental global routing
-after it stopped with GRT-0232 (routing congestion too high). A second run
-with two threads, from the beginning, gave the same slack and stopped in the
-same way. A run of the RTL before the last slot controller
-change (commit 724d4bb, one comparator more in each slot controller) had
-0.029 ns of setup slack after global routing, got past antenna repair, and
-was stopped in detailed routing when that change came.
+``lvt_seq`` is laid out in a larger core than the other units (see Layout
+flow). At 40% utilization two runs on its RTL placed and routed globally with
+0.125 ns of setup slack, and after antenna repair (136 diodes) the incremental
+global routing stopped both times with GRT-0232. With 30% and a placement
+density of 0.45 it finished in 51 minutes with four threads, with 0.129 ns of
+setup slack at the slow corner.
 
 Synthesis of the large build
 ----------------------------
 
 ``make synth`` synthesizes and times the whole large build with
 ``syn/synth.tcl`` and ``syn/sta.tcl``, before placement, with no parasitics
-and an ideal clock. A run takes about two hours on a shared machine, most of
-it in ABC. It was not run on this version.
+and an ideal clock. Its one run on this version's loop was made on the RTL
+of commit bb91bdf, which is this version's RTL before the restart change of
+``lvt_bitrec_line``. It took 49 minutes on a machine shared with layout runs.
+It fails its target with 0.804 ns of setup slack at the slow corner against
+the 1.56 ns kept for wires, and no path has negative slack. TNS is 0 at both
+corners, the fast corner has 8.241 ns of setup slack, and hold is met at both
+(0.107 ns at the fast corner).
 
-The last run was on an earlier version, after the rebuilt bit
-recovery loop and before the comparator and entry-count observation points
-and the sequencer's per-state first step. It gave 428,554 cells and failed
-its target. The worst path ran from ``penable_i`` through the DISARM decode
-and the slot restart into the bit recovery tables of slot 2, 65 cells and
--3.054 ns at the slow corner. ``lvt_seq`` had 1.319 ns and every other unit
-more than 1.56 ns. A DISARM or commit write restarts the slots in the clock
-of the write, so this path joins the APB input budget to the bit recovery
-tables. A register on the slot restart, with the commit timing checked
-against the specification, is the likely fix and was not tried. No per-unit
-table of that run is kept here.
+=============  =======  ==========  ======================
+Unit           Cells    Area (µm²)  Setup slack, slow (ns)
+=============  =======  ==========  ======================
+lvt_bitrec     261,039  3,167,945   0.804
+lvt_seq        109,507  1,277,339   3.067
+lvt_tree       64,081   721,798     6.445
+lvt_bist       26,048   425,901     5.854
+lvt_regs       22,060   468,889     9.010
+lvt_front      21,170   331,623     11.127
+lvt_dec_async  9,965    104,618     5.314
+lvt_dec_sync   5,452    55,260      8.000
+lvt_fe_reg     4,248    63,746      4.483
+lvt_slot       2,204    22,803      13.124
+lvt_stamp      592      14,011      7.189
+top glue       2,513    43,605      10.499
+whole top      528,879  6,697,539   0.804
+=============  =======  ==========  ======================
 
-The run before it was made on the RTL of commit 004cde7, with the bit
-recovery loop before the rebuild. It took about two and a half hours at the
-lowest priority, and setup WNS was -0.387 ns at the slow corner (TNS
--39.405 ns). Hold was met at both corners (0.107 ns at the fast corner), and
-the fast corner had 8.045 ns of setup slack.
-
-=============  =======  ==========  ======================  ==========
-Unit           Cells    Area (µm²)  Setup slack, slow (ns)  Failing
-=============  =======  ==========  ======================  ==========
-lvt_bitrec     204,313  2,120,248   -0.387                  198
-lvt_seq        80,234   929,175     1.460                   0
-lvt_tree       64,211   725,781     6.100                   0
-lvt_bist       24,395   400,050     6.040                   0
-lvt_regs       22,069   468,569     9.047                   0
-lvt_front      21,171   331,508     11.127                  0
-lvt_dec_async  10,332   107,899     4.831                   0
-lvt_dec_sync   5,473    55,462      8.021                   0
-lvt_fe_reg     4,248    63,746      4.076                   0
-lvt_slot       2,204    22,803      9.859                   0
-lvt_stamp      583      13,898      6.899                   0
-top glue       2,511    43,589      9.859                   0
-whole top      441,744  5,282,729   -0.387                  198
-=============  =======  ==========  ======================  ==========
-
-The bit recovery rows cover all four slots. In that run its worst path ran
-from ``u_nco.quiet_q`` to ``u_nco.decided_point_q[3]`` of slot 0 through 54
-cells of the NCO loop that was then rebuilt. ``lvt_seq`` had positive slack
-but less than the 1.56 ns kept for wires, through the branch loop from
-``chain_state`` into ``fresh_q`` (52 cells).
+The bit recovery rows cover all four slots. The worst path runs from
+``u_nco.far_q`` to ``u_nco.point_q[7]`` of slot 3 through 63 cells of the
+loop, the same path as in ``make synth-unit``. The DISARM and commit path
+from ``penable_i`` that failed in an earlier version (-3.054 ns) is cut by the
+registered stop, and ``lvt_seq`` now has more than 1.56 ns. The earlier runs
+gave -3.054 ns (428,554 cells, before the registered stop) and -0.387 ns
+(commit 004cde7, the loop before the rebuild).
 
 Netlist simulation
 ------------------

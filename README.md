@@ -100,11 +100,11 @@ against the reference model.
 | Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks, uniform sample | at least 90% | 63.6% of a sample of 8,192 of this version's 782,949 collapsed faults (95% interval 62.6% to 64.6%), `lvt_seq` 64.4%, `lvt_tree` 62.2%, missed | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"` |
 | Self-test stuck-at coverage, every collapsed fault | at least 90% | 63.6% of this version's 782,949 collapsed faults (498,302 detected), `lvt_seq` 64.7%, `lvt_tree` 62.0%, missed, with the undetected faults in `build/bist_coverage/undetected.tsv` | `make bist-coverage` |
 | 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | -0.849 ns in `lvt_slot` (bit recovery), missed. `lvt_seq` has 2.022 ns, and every other unit in the implementation note's table meets it | `make synth-unit` |
-| 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | -3.054 ns from `penable_i` into the bit recovery tables, on an earlier version, missed. That path has since been cut, and the build was not run again | `make synth` |
+| 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | 0.804 ns in the bit recovery loop (528,879 cells), missed, on this version's RTL before the restart change of `lvt_bitrec_line` | `make synth` |
 | 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 3.058 ns (slot restart into the bit recovery tables), met | `make synth-small` |
 | Layout of `lvt_stamp`, `lvt_front`, `lvt_regs`, `lvt_bist` and `lvt_tree`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner), each on RTL that this version holds unchanged | `make pnr`, `make pnr-report` |
-| Layout of `lvt_seq`, small build | as above | failed in two runs on this version's RTL. After global routing (no overflow) the slow corner had 0.125 ns of setup slack, and the incremental routing after antenna repair then stopped on congestion (GRT-0232), missed | `make pnr-seq` |
-| Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | nine parts pass, least setup slack 1.370 ns (`bitrec_wide`, slow corner). `bitrec_nco` has -2.101 ns of setup slack at the slow corner, missed (the bit recovery loop) | `make pnr` |
+| Layout of `lvt_seq`, small build | as above | pass, 0.129 ns of setup slack at the slow corner, in a 30% core | `make pnr-seq` |
+| Layout of the slot, small build, in ten parts (seven bit recovery modules, both decoders, the field-event register) | as above | nine parts pass, least setup slack 0.943 ns (`bitrec_cand`, slow corner). `bitrec_nco` did not finish: global routing stopped on congestion (GRT-0116) with -0.396 ns of setup slack at the slow corner after repair, missed | `make pnr` |
 | Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes on this version's RTL, 10 records checked in 483 clocks, nine of them from frames whose decisions are carried into the upper half of the next word. The netlist of the version before gave 1 of the 10 | `make gls` |
 | CI wall time | half an hour | 1,096 s with 6 jobs on 6 cores (4,887 s of CPU) from `.ci/run` on a clean clone with an empty HOME, beside a 2-core CI run, met | `make ci` |
 | CI wall time, 2 cores | well inside the 120-minute limit of `.ci/run` | 3,258 s (54 minutes, 5,087 s of CPU) from `.ci/run` on a clean clone pinned to 2 cores, beside the 6-core run above, met | `make ci JOBS=2` |
@@ -147,28 +147,20 @@ protocol and build measures coverage in their place.
 Each line is a missed target, a test or check that fails, or a feature not
 built yet, with its reason.
 
-- Bit recovery misses 64 MHz, with -0.849 ns in `lvt_slot` and 46,270 cells
-  of bit recovery per slot against 1.56 ns and 20,000 cells (`make
-  synth-unit`). Each of the three chained table picks still compares 8-bit
-  positions against the resync bounds. The layout of `bitrec_nco` has
-  -2.101 ns of setup slack at the slow corner on the same loop (`make
-  pnr-bitrec_nco`), so no layout of bit recovery meets the clock.
-- The whole large build missed 64 MHz on a path from `penable_i` into the
-  bit recovery tables (`make synth`, an earlier version). The DISARM that
-  ends a self-test session stopped the slots in the clock of the write. The
-  stop is now registered, but `make synth` was not run again because it
-  takes about two hours of one core. Its worst path will then be the bit
-  recovery loop of the item above.
+- Bit recovery misses the 1.56 ns kept for wires before placement, with
+  0.975 ns in `lvt_slot` (`make synth-unit`) and 0.804 ns in the whole large
+  build (`make synth`), and its 65,478 cells per slot are over the 20,000 of
+  its budget. Every step works out its outcomes in parallel, which more than
+  doubled the loop's cells, and the first step from the registered state
+  still carries a wide fanout of the far-state select.
 - The self-test misses its 90% stuck-at target. About half of the
   comparators of a random period select a field that no generated lane
   carries, and the counters and timers have no control points inside them.
-- No layout of `lvt_seq` has finished. On this version's RTL two runs
-  had 0.125 ns of setup slack at the slow corner after global routing, and
-  the incremental global routing after antenna repair (136 diodes) stopped
-  both times with GRT-0232, routing congestion too high. With 0.125 ns
-  after global routing, and -0.02 ns in an earlier version's run, the
-  sequencer has no margin left for detailed routing, so its branch loop may
-  still need an RTL fix, and its floorplan more room for the diodes.
+- The layout of `bitrec_nco` (20,061 cells) did not finish. After the repair
+  that follows global routing it had -0.396 ns of setup slack at the slow
+  corner, the worst endpoint on the decision outputs that leave it
+  unregistered, and the incremental global routing then stopped on congestion
+  (GRT-0116). A larger core was not tried on it (`make pnr-bitrec_nco`).
 - The slot is laid out as ten parts, because bit recovery alone is over the
   40,000 cells of one layout run. The own logic of `lvt_bitrec` and
   `lvt_slot` (825 cells) is not laid out, and the unregistered boundaries
@@ -183,9 +175,6 @@ built yet, with its reason.
   only. Paths across units, such as the self-test field generators of
   `lvt_bist` into `lvt_tree`, are timed only before placement by
   `make synth-small`.
-- `syn/synth.tcl` gives ABC the whole 15.625 ns period as its delay target,
-  so the 1.56 ns kept for wires is met or missed as the mapping falls. This
-  may be why the slack of an unchanged unit moved between runs.
 - `make gls` simulates the small build as the flow synthesizes it, not a
   netlist from layout, because the units are laid out separately.
 - The formal proofs see the sequencer state only as the encoded `state_o`,
