@@ -26,38 +26,6 @@ module lvt_bitrec
     output marker_t   [    NumMarkers-1:0]          marker_o
 );
 
-  // MODES
-  // The mode decode is registered to keep cfg_i out of the bit-timing loop.
-  // The configuration only changes at a commit, and the first word of the new
-  // epoch reaches this unit clocks later, so no word of that epoch sees the
-  // old decode.
-  logic async_mode_q, uart_mode_q, lin_mode_q, can_mode_q, spi_mode_q, i2c_mode_q;
-  logic [3:0] frame_bits_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      uart_mode_q <= 1'b0;
-      lin_mode_q <= 1'b0;
-      can_mode_q <= 1'b0;
-      spi_mode_q <= 1'b0;
-      i2c_mode_q <= 1'b0;
-      async_mode_q <= 1'b0;
-      frame_bits_q <= '0;
-    end else begin
-      uart_mode_q <= (cfg_i.proto == PROTO_UART);
-      lin_mode_q <= (cfg_i.proto == PROTO_LIN);
-      can_mode_q <= (cfg_i.proto == PROTO_CAN);
-      spi_mode_q <= (cfg_i.proto == PROTO_SPI);
-      i2c_mode_q <= (cfg_i.proto == PROTO_I2C);
-      async_mode_q <= (cfg_i.proto inside {PROTO_UART, PROTO_LIN, PROTO_CAN});
-      // LIN frames are 8N1 whatever the UART fields say
-      if (cfg_i.proto == PROTO_LIN) frame_bits_q <= 4'd10;
-      else
-        frame_bits_q <= 4'd2 + 4'(cfg_i.uart_data_bits) + 4'(cfg_i.uart_parity != PARITY_NONE)
-            + 4'(cfg_i.uart_stop2);
-    end
-  end
-
   // OLD-EPOCH WORDS
   // Words from a change of the configuration up to the restart word belong to
   // the old epoch but are decoded in the new mode from state left by earlier
@@ -82,29 +50,74 @@ module lvt_bitrec
   end
 `endif
 
-  // STAGE 5: WORD, RESTART AND EDGE CANDIDATES
-  word_tag_t tag_q;
-  logic enable_q, restart_q, restart;
-  logic [SPC-1:0] data_level_q, data_edge_q;
-  logic [SPC-1:0] clock_level_q, clock_edge_q;
-  logic clock_last, data_last;
-  logic [SPC-1:0] take_q, assert_q, release_q;
-  logic [SPC-1:0] select_active, clock_active, data_fall, hunt_ok;
-  logic rising_clock, break_valid;
+  // MODES, LINE STAGES AND OUTPUT REGISTER
+  logic async_enable, uart_mode, can_mode;
+  logic [3:0] frame_bits;
+  logic [SPC-1:0] hunt_ok, sync_edge, hunt_edge;
+  logic break_valid;
   logic [PosW-1:0] break_pos;
-  marker_t break_marker_q;
+  logic nco_restart;
+  logic word_valid, word_restart;
+  logic nco_enable, spi_enable, i2c_enable;
+  logic [SPC-1:0] data_level, data_edge, clock_level, clock_edge;
+  logic data_last, clock_last;
+  logic [SPC-1:0] take, select_assert, select_release;
+  decision_t [DECISION_LANES-1:0] nco_decision, spi_decision, i2c_decision;
+  marker_t [NumMarkers-1:0] spi_marker, i2c_marker;
 
-  assign restart = restart_i;
+  lvt_bitrec_ctrl #(
+      .SPC(SPC),
+      .DECISION_LANES(DECISION_LANES)
+  ) u_ctrl (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(enable_i),
+      .restart_i(restart_i),
+      .tag_i(tag_i),
+      .level_i(level_i),
+      .edge_i(edge_i),
+      .proto_i(cfg_i.proto),
+      .uart_data_bits_i(cfg_i.uart_data_bits),
+      .uart_parity_i(cfg_i.uart_parity),
+      .uart_stop2_i(cfg_i.uart_stop2),
+      .spi_cpol_i(cfg_i.spi_cpol),
+      .spi_cpha_i(cfg_i.spi_cpha),
+      .spi_cs_high_i(cfg_i.spi_cs_high),
+      .async_enable_o(async_enable),
+      .uart_o(uart_mode),
+      .can_o(can_mode),
+      .frame_bits_o(frame_bits),
+      .hunt_ok_i(hunt_ok),
+      .break_valid_i(break_valid),
+      .break_pos_i(break_pos),
+      .sync_edge_o(sync_edge),
+      .hunt_edge_o(hunt_edge),
+      .nco_restart_o(nco_restart),
+      .valid_o(word_valid),
+      .restart_o(word_restart),
+      .nco_enable_o(nco_enable),
+      .spi_enable_o(spi_enable),
+      .i2c_enable_o(i2c_enable),
+      .data_level_o(data_level),
+      .data_edge_o(data_edge),
+      .clock_level_o(clock_level),
+      .clock_edge_o(clock_edge),
+      .data_last_o(data_last),
+      .clock_last_o(clock_last),
+      .take_o(take),
+      .assert_o(select_assert),
+      .release_o(select_release),
+      .nco_decision_i(nco_decision),
+      .spi_decision_i(spi_decision),
+      .spi_marker_i(spi_marker),
+      .i2c_decision_i(i2c_decision),
+      .i2c_marker_i(i2c_marker),
+      .tag_o(tag_o),
+      .decision_o(decision_o),
+      .marker_o(marker_o)
+  );
 
-  always_comb begin
-    rising_clock = (cfg_i.spi_cpol == cfg_i.spi_cpha);
-    for (int pos = 0; pos < SPC; pos++) begin
-      select_active[pos] = (level_i[LineSelect][pos] == cfg_i.spi_cs_high);
-      clock_active[pos]  = edge_i[LineClock][pos] & (level_i[LineClock][pos] == rising_clock);
-    end
-    data_fall = edge_i[LineData] & ~level_i[LineData];
-  end
-
+  // LINE EVENTS
   lvt_bitrec_line #(
       .SPC(SPC)
   ) u_line (
@@ -113,30 +126,18 @@ module lvt_bitrec
 `ifndef SYNTHESIS
       .stale_i(stale_word),
 `endif
-      .enable_i(enable_i && async_mode_q),
+      .enable_i(async_enable),
       .valid_i(tag_i.valid),
-      .restart_i(restart),
-      .idle_wait_i(uart_mode_q),
+      .restart_i(restart_i),
+      .idle_wait_i(uart_mode),
       .level_i(level_i[LineData]),
       .edge_i(edge_i[LineData]),
       .period_i(cfg_i.period),
-      .frame_bits_i(frame_bits_q),
+      .frame_bits_i(frame_bits),
       .hunt_ok_o(hunt_ok),
       .break_valid_o(break_valid),
       .break_pos_o(break_pos)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_q <= '0;
-      enable_q <= 1'b0;
-      restart_q <= 1'b0;
-    end else begin
-      tag_q <= tag_i;
-      enable_q <= enable_i;
-      restart_q <= restart;
-    end
-  end
 
   // ASYNCHRONOUS TIMING
   // The candidate stage tabulates the steps of the word from its samples, and
@@ -158,13 +159,12 @@ module lvt_bitrec
       .period_i(cfg_i.period),
       .sample_point_i(cfg_i.sample_point),
       .sjw_i(cfg_i.sjw),
-      .frame_bits_i(frame_bits_q),
+      .frame_bits_i(frame_bits),
       .timing_o(timing),
       .span_o(span),
       .idle_need_o(idle_need)
   );
 
-  // CAN resynchronizes on falling edges only
   lvt_bitrec_cand #(
       .SPC(SPC)
   ) u_cand (
@@ -173,14 +173,14 @@ module lvt_bitrec
 `ifndef SYNTHESIS
       .stale_i(stale_word),
 `endif
-      .enable_i(enable_i && async_mode_q),
+      .enable_i(async_enable),
       .valid_i(tag_i.valid),
-      .restart_i(restart),
-      .can_i(can_mode_q),
+      .restart_i(restart_i),
+      .can_i(can_mode),
       .level_i(level_i[LineData]),
       .edge_i(edge_i[LineData]),
-      .sync_edge_i(can_mode_q ? data_fall : edge_i[LineData]),
-      .hunt_edge_i(data_fall & hunt_ok),
+      .sync_edge_i(sync_edge),
+      .hunt_edge_i(hunt_edge),
       .point_i(timing.point),
       .idle_need_i(idle_need),
       .search_o(search_table),
@@ -188,40 +188,7 @@ module lvt_bitrec
       .hunt_o(hunt_table)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_level_q <= '0;
-      data_edge_q <= '0;
-      clock_level_q <= '0;
-      clock_edge_q <= '0;
-      take_q <= '0;
-      assert_q <= '0;
-      release_q <= '0;
-      break_marker_q <= '0;
-    end else if (enable_i) begin
-      data_level_q <= level_i[LineData];
-      data_edge_q <= edge_i[LineData];
-      clock_level_q <= level_i[LineClock];
-      clock_edge_q <= edge_i[LineClock];
-      take_q <= clock_active & select_active;
-      assert_q <= edge_i[LineSelect] & select_active;
-      release_q <= edge_i[LineSelect] & ~select_active;
-      break_marker_q <= '{valid: lin_mode_q && tag_i.valid && break_valid, kind: MARK_BREAK_END,
-                          pos: break_pos};
-    end
-  end
-
-  // I2C LINE HISTORY
-  // The sample before position 0 is recovered from the front's edge there. It
-  // then follows the channel history across idle words and line changes, which
-  // a register of our own would miss while the slot is held.
-  assign clock_last = clock_level_q[0] ^ clock_edge_q[0];
-  assign data_last  = data_level_q[0] ^ data_edge_q[0];
-
   // DECISIONS AND MARKERS OF EACH MODE
-  decision_t [DECISION_LANES-1:0] nco_decision, spi_decision, i2c_decision;
-  marker_t [NumMarkers-1:0] spi_marker, i2c_marker, async_marker;
-
   lvt_bitrec_nco #(
       .SPC(SPC),
       .DECISION_LANES(DECISION_LANES)
@@ -231,11 +198,11 @@ module lvt_bitrec
 `ifndef SYNTHESIS
       .stale_i(stale_word_q),
 `endif
-      .enable_i(enable_q && async_mode_q),
-      .valid_i(tag_q.valid),
-      .restart_i(restart && enable_i && async_mode_q),
-      .can_i(can_mode_q),
-      .level_i(data_level_q),
+      .enable_i(nco_enable),
+      .valid_i(word_valid),
+      .restart_i(nco_restart),
+      .can_i(can_mode),
+      .level_i(data_level),
       .search_i(search_table),
       .hunt_word_i(hunt_word_table),
       .hunt_i(hunt_table),
@@ -251,8 +218,8 @@ module lvt_bitrec
 `ifndef SYNTHESIS
       .stale_i(stale_word_q),
 `endif
-      .enable_i(enable_q && async_mode_q),
-      .valid_i(tag_q.valid),
+      .enable_i(nco_enable),
+      .valid_i(word_valid),
       .origin_i(origin),
       .span_i(span),
       .far_o(far)
@@ -264,13 +231,13 @@ module lvt_bitrec
   ) u_spi (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .enable_i(enable_q && spi_mode_q),
-      .valid_i(tag_q.valid),
-      .restart_i(restart_q),
-      .take_i(take_q),
-      .data_i(data_level_q),
-      .assert_i(assert_q),
-      .release_i(release_q),
+      .enable_i(spi_enable),
+      .valid_i(word_valid),
+      .restart_i(word_restart),
+      .take_i(take),
+      .data_i(data_level),
+      .assert_i(select_assert),
+      .release_i(select_release),
       .decision_o(spi_decision),
       .marker_o(spi_marker)
   );
@@ -281,46 +248,18 @@ module lvt_bitrec
   ) u_i2c (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .enable_i(enable_q && i2c_mode_q),
-      .valid_i(tag_q.valid),
-      .restart_i(restart_q),
-      .scl_level_i(clock_level_q),
-      .scl_edge_i(clock_edge_q),
-      .sda_level_i(data_level_q),
-      .sda_edge_i(data_edge_q),
+      .enable_i(i2c_enable),
+      .valid_i(word_valid),
+      .restart_i(word_restart),
+      .scl_level_i(clock_level),
+      .scl_edge_i(clock_edge),
+      .sda_level_i(data_level),
+      .sda_edge_i(data_edge),
       .scl_last_i(clock_last),
       .sda_last_i(data_last),
       .decision_o(i2c_decision),
       .marker_o(i2c_marker)
   );
-
-  always_comb begin
-    async_marker = '0;
-    async_marker[0] = tag_q.valid ? break_marker_q : '0;
-  end
-
-  // STAGE 6: OUTPUT REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_o <= '0;
-      decision_o <= '0;
-      marker_o <= '0;
-    end else begin
-      tag_o <= tag_q;
-      decision_o <= '0;
-      marker_o <= '0;
-      if (enable_q && async_mode_q) begin
-        decision_o <= nco_decision;
-        marker_o   <= async_marker;
-      end else if (enable_q && spi_mode_q) begin
-        decision_o <= spi_decision;
-        marker_o   <= spi_marker;
-      end else if (enable_q && i2c_mode_q) begin
-        decision_o <= i2c_decision;
-        marker_o   <= i2c_marker;
-      end
-    end
-  end
 
   // ASSERTIONS
   // The spacing check counts samples since the last decision across the words
@@ -346,7 +285,7 @@ module lvt_bitrec
       since_last_q  <= 8'hff;
       restart_out_q <= 1'b0;
     end else begin
-      restart_out_q <= restart_q;
+      restart_out_q <= word_restart;
       since_last_q  <= since_last_d;
     end
   end

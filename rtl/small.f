@@ -16,6 +16,7 @@ rtl/lvt_bitrec_nco.sv
 rtl/lvt_bitrec_wide.sv
 rtl/lvt_bitrec_spi.sv
 rtl/lvt_bitrec_i2c.sv
+rtl/lvt_bitrec_ctrl.sv
 rtl/lvt_bitrec.sv
 rtl/lvt_dec_i2c.sv
 rtl/lvt_dec_sync.sv

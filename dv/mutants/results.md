@@ -132,7 +132,7 @@ gone. Later commits changed no RTL and no unit testbench.
 | m20 | tree | `rtl/lvt_cmp.sv:99` | control | land_to_lor | killed |
 | m21 | bitrec | `rtl/lvt_bitrec_nco.sv:132` | data | and_to_or | line gone |
 | m22 | bitrec | `rtl/lvt_bitrec_nco.sv:117` | data | and_to_or | line gone |
-| m23 | bitrec | `rtl/lvt_bitrec.sv:65` | control | invert_condition | killed |
+| m23 | bitrec | `rtl/lvt_bitrec_ctrl.sv:152` | control | invert_condition | killed |
 | m24 | seq | `rtl/lvt_seq.sv:300` | data | zero_to_one | killed |
 | m25 | bitrec | `rtl/lvt_bitrec.sv:53` | control | land_to_lor | line gone |
 | m26 | stamp_regs | `rtl/lvt_regs.sv:235` | data | one_to_zero | killed |
@@ -146,7 +146,7 @@ gone. Later commits changed no RTL and no unit testbench.
 | m34 | seq | `rtl/lvt_seq.sv:321` | control | eq_to_ne | line gone |
 | m35 | seq | `rtl/lvt_seq.sv:667` | data | zero_to_one | line gone |
 | m36 | bitrec | `rtl/lvt_bitrec_nco.sv:844` | data | zero_to_one | line gone |
-| m37 | bitrec | `rtl/lvt_bitrec.sv:248` | control | invert_condition | survived (proved equivalent) |
+| m37 | bitrec | `rtl/lvt_bitrec.sv:275` | control | invert_condition | survived (proved equivalent) |
 | m38 | bitrec | `rtl/lvt_bitrec_i2c.sv:82` | control | or_to_and | killed |
 | m39 | bitrec | `rtl/lvt_bitrec_i2c.sv:55` | data | and_to_or | survived (waived) |
 | m40 | bitrec | `rtl/lvt_bitrec_line.sv:122` | control | invert_condition | killed |
