@@ -7,10 +7,7 @@ module lvt_slot
     parameter int unsigned DECISION_LANES = 3
 ) (
     input  logic                                     clk_i,
-    // Assertions use rst_ni in disable iff, which lint counts as a synchronous use.
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                     rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                                     enable_i,   // for the word on level_i
     input  logic                                     restart_i,  // for the word on level_i
     input  slot_cfg_t                                cfg_i,
@@ -31,14 +28,47 @@ module lvt_slot
     output fe_marker_t [    NumMarkers-1:0]          fe_marker_o
 );
 
-  `include "lvt_assert.svh"
+  // SLOT CONTROL
+  logic       [      NumLines-1:0][SPC-1:0] level;
+  logic       [      NumLines-1:0][SPC-1:0] line_edge;
+  logic                                     sync_enable;
+  logic                                     sync_restart;
+  logic                                     async_enable;
+  logic                                     async_restart;
+  fe_lane_t   [DECISION_LANES-1:0]          sync_lane;
+  fe_marker_t [    NumMarkers-1:0]          sync_marker;
+  fe_lane_t   [DECISION_LANES-1:0]          async_lane;
+  fe_marker_t [    NumMarkers-1:0]          async_marker;
+  fe_lane_t   [DECISION_LANES-1:0]          lane;
+  fe_marker_t [    NumMarkers-1:0]          fe_marker;
 
-  // LINE OVERRIDE
-  logic [NumLines-1:0][SPC-1:0] level;
-  logic [NumLines-1:0][SPC-1:0] line_edge;
-
-  assign level     = line_override_i ? test_level_i : level_i;
-  assign line_edge = line_override_i ? test_edge_i : edge_i;
+  lvt_slot_ctrl #(
+      .SPC           (SPC),
+      .DECISION_LANES(DECISION_LANES)
+  ) u_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable_i),
+      .restart_i      (restart_i),
+      .proto_i        (cfg_i.proto),
+      .level_i        (level_i),
+      .edge_i         (edge_i),
+      .line_override_i(line_override_i),
+      .test_level_i   (test_level_i),
+      .test_edge_i    (test_edge_i),
+      .level_o        (level),
+      .edge_o         (line_edge),
+      .sync_enable_o  (sync_enable),
+      .sync_restart_o (sync_restart),
+      .async_enable_o (async_enable),
+      .async_restart_o(async_restart),
+      .sync_lane_i    (sync_lane),
+      .sync_marker_i  (sync_marker),
+      .async_lane_i   (async_lane),
+      .async_marker_i (async_marker),
+      .lane_o         (lane),
+      .marker_o       (fe_marker)
+  );
 
   // BIT RECOVERY
   word_tag_t                      bit_tag;
@@ -62,49 +92,14 @@ module lvt_slot
       .marker_o  (marker)
   );
 
-  // CONTROL AT THE DECODER STAGE
-  // Bit recovery holds a word for two clocks, so the decoders take the slot
-  // controller's enable and restart two clocks late.
-  logic [1:0] enable_pipe_q;
-  logic [1:0] restart_pipe_q;
-  logic       decoder_enable;
-  logic       decoder_restart;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_pipe_q  <= '0;
-      restart_pipe_q <= '0;
-    end else begin
-      enable_pipe_q  <= {enable_pipe_q[0], enable_i};
-      restart_pipe_q <= {restart_pipe_q[0], restart_i};
-    end
-  end
-
-  assign decoder_enable  = enable_pipe_q[1];
-  assign decoder_restart = restart_pipe_q[1];
-
   // DECODERS
-  logic                            sync_proto;
-  logic                            async_proto;
-  logic                            sync_enable;
-  logic                            async_enable;
-  fe_lane_t   [DECISION_LANES-1:0] sync_lane;
-  fe_marker_t [    NumMarkers-1:0] sync_marker;
-  fe_lane_t   [DECISION_LANES-1:0] async_lane;
-  fe_marker_t [    NumMarkers-1:0] async_marker;
-
-  assign sync_proto   = cfg_i.proto inside {PROTO_SPI, PROTO_I2C};
-  assign async_proto  = cfg_i.proto inside {PROTO_UART, PROTO_LIN, PROTO_CAN};
-  assign sync_enable  = decoder_enable && sync_proto;
-  assign async_enable = decoder_enable && async_proto;
-
   lvt_dec_async #(
       .DECISION_LANES(DECISION_LANES)
   ) u_dec_async (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .enable_i  (async_enable),
-      .restart_i (decoder_restart && async_proto),
+      .restart_i (async_restart),
       .cfg_i     (cfg_i),
       .tag_i     (bit_tag),
       .decision_i(decision),
@@ -119,7 +114,7 @@ module lvt_slot
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .enable_i  (sync_enable),
-      .restart_i (decoder_restart && sync_proto),
+      .restart_i (sync_restart),
       .cfg_i     (cfg_i),
       .tag_i     (bit_tag),
       .decision_i(decision),
@@ -127,22 +122,6 @@ module lvt_slot
       .lane_o    (sync_lane),
       .marker_o  (sync_marker)
   );
-
-  // DECODER SELECT
-  fe_lane_t   [DECISION_LANES-1:0] lane;
-  fe_marker_t [    NumMarkers-1:0] fe_marker;
-
-  always_comb begin
-    lane      = '0;
-    fe_marker = '0;
-    if (sync_enable) begin
-      lane      = sync_lane;
-      fe_marker = sync_marker;
-    end else if (async_enable) begin
-      lane      = async_lane;
-      fe_marker = async_marker;
-    end
-  end
 
   // FIELD-EVENT REGISTER
   lvt_fe_reg #(
@@ -162,9 +141,5 @@ module lvt_slot
       .lane_o      (fe_lane_o),
       .marker_o    (fe_marker_o)
   );
-
-  // ASSERTIONS
-  `LVT_ASSERT(OneDecoder_A, !(sync_enable && async_enable))
-  `LVT_ASSERT(IdleQuiet_A, !decoder_enable |-> lane == '0 && fe_marker == '0)
 
 endmodule

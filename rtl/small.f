@@ -25,6 +25,7 @@ rtl/lvt_dec_lin.sv
 rtl/lvt_dec_can.sv
 rtl/lvt_dec_async.sv
 rtl/lvt_fe_reg.sv
+rtl/lvt_slot_ctrl.sv
 rtl/lvt_slot.sv
 rtl/lvt_cmp.sv
 rtl/lvt_cond.sv

@@ -5,7 +5,7 @@
 # its place.
 PNR_OUT := build/pnr
 PNR_SLOT_PARTS := bitrec_cand bitrec_nco bitrec_time bitrec_line bitrec_wide bitrec_spi \
-  bitrec_i2c bitrec_ctrl dec_async dec_sync fe_reg
+  bitrec_i2c bitrec_ctrl dec_async dec_sync fe_reg slot_ctrl
 PNR_UNITS ?= front stamp regs tree seq bist $(PNR_SLOT_PARTS)
 PNR_CORES ?= 1
 PNR_JOBS ?= 3
