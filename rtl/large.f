@@ -46,5 +46,6 @@ rtl/lvt_bist.sv
 rtl/lvt_regs_check.sv
 rtl/lvt_regs_cfg.sv
 rtl/lvt_regs.sv
+rtl/lvt_top_ctrl.sv
 rtl/lvt_top.sv
 rtl/lvt_top_large.sv

@@ -41,13 +41,8 @@ module lvt_top
   `include "lvt_assert.svh"
 
   // RESET
+  // The synchronizer sits in the top control block further down.
   logic rst_n;
-
-  lvt_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
-  );
 
   // CONFIGURATION AND CONTROL
   logic         [  NUM_CHANNELS-1:0][       GlitchW-1:0] glitch_cfg;
@@ -96,11 +91,6 @@ module lvt_top
   logic                                                  stamp_word;
   logic                                                  step_overrun;
   logic [RecMisrW-1:0]                                   test_obs;
-
-  // Words of a session set no ERROR bit, and STATUS shows no RUN bit from the
-  // clock after START, before the session's words reach the output stage.
-  assign overrun_error = overrun && !bist_busy;
-  assign run_status    = bist_busy ? '0 : slot_run;
 
   lvt_regs #(
       .NUM_CHANNELS  (NUM_CHANNELS),
@@ -161,23 +151,9 @@ module lvt_top
   );
 
   // SAMPLE PORT READY
-  // Ready is registered from the next value of bist_busy, so it is low in
-  // exactly the clocks in which the front drops port words. These run from the
-  // clock after an accepted START through the clock of bist_done.
-  logic session_next;
-  logic sample_ready_q;
+  logic sample_ready;
 
-  assign session_next = bist_start || (bist_busy && !bist_done);
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      sample_ready_q <= 1'b0;
-    end else begin
-      sample_ready_q <= !session_next;
-    end
-  end
-
-  assign sample_ready_o = sample_ready_q;
+  assign sample_ready_o = sample_ready;
 
   // FRONT END
   word_tag_t                                            line_tag;
@@ -195,7 +171,7 @@ module lvt_top
       .rst_ni        (rst_n),
       .sample_i      (sample_i),
       .sample_valid_i(sample_valid_i),
-      .sample_ready_i(sample_ready_q),
+      .sample_ready_i(sample_ready),
       .test_busy_i   (bist_busy),
       .test_word_i   (test_word),
       .epoch_i       (epoch),
@@ -249,31 +225,11 @@ module lvt_top
     );
   end
 
-  // SLOT CONTROL AT THE TREE
-  // The slot controllers speak for the word on the bitrec input, and the
-  // comparators hold that word three clocks later.
-  localparam int unsigned TreeDelay = 3;
-
-  logic [TreeDelay-1:0][NUM_SLOTS-1:0] tree_enable_q;
-  logic [TreeDelay-1:0][NUM_SLOTS-1:0] tree_restart_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      tree_enable_q  <= '0;
-      tree_restart_q <= '0;
-    end else begin
-      tree_enable_q  <= {tree_enable_q[TreeDelay-2:0], slot_enable};
-      tree_restart_q <= {tree_restart_q[TreeDelay-2:0], slot_restart};
-    end
-  end
-
-  // TEST POINTS
-  // The selects are static through a session and every selected input is a
-  // configuration register, so the muxes stay off the sequencer and
-  // comparator loops. In a SLOT session the tree would see the MISR state of
-  // the field-event registers, so its slots are held instead.
-  logic                                                tree_hold;
-  logic                                                test_config;
+  // TOP CONTROL AND TEST POINTS
+  logic                                                  stamp_commit;
+  logic                                                  tree_hold;
+  logic                                                  test_config;
+  logic         [     NUM_SLOTS-1:0]                     tree_restart;
   logic         [     NUM_SLOTS-1:0]                     tree_slot_enable;
   logic         [ NumQualifiers-1:0]                     test_qual_valid;
   logic         [ NumQualifiers-1:0][          PosW-1:0] test_qual_pos;
@@ -292,15 +248,57 @@ module lvt_top
   timer_cfg_t   [    NUM_TIMERS-1:0]                     use_timer_cfg;
   holdoff_cfg_t                                          use_holdoff_cfg;
 
-  assign tree_slot_enable = tree_enable_q[TreeDelay-1] & ~{NUM_SLOTS{tree_hold}};
-  assign tree_qual_valid  = test_config ? test_qual_valid : qual_valid;
-  assign tree_qual_pos    = test_config ? test_qual_pos : qual_pos;
-  assign use_cmp_cfg      = test_config ? test_cmp_cfg : cmp_cfg;
-  assign use_cond_cfg     = test_config ? test_cond_cfg : cond_cfg;
-  assign use_branch_cfg   = test_config ? test_branch_cfg : branch_cfg;
-  assign use_counter_cfg  = test_config ? test_counter_cfg : counter_cfg;
-  assign use_timer_cfg    = test_config ? test_timer_cfg : timer_cfg;
-  assign use_holdoff_cfg  = test_config ? test_holdoff_cfg : holdoff_cfg;
+  lvt_top_ctrl #(
+      .NUM_SLOTS     (NUM_SLOTS),
+      .NUM_STATES    (NUM_STATES),
+      .NUM_COUNTERS  (NUM_COUNTERS),
+      .NUM_TIMERS    (NUM_TIMERS),
+      .NUM_CONDITIONS(NUM_CONDITIONS)
+  ) u_ctrl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rst_no            (rst_n),
+      .overrun_i         (overrun),
+      .slot_run_i        (slot_run),
+      .overrun_o         (overrun_error),
+      .slot_run_o        (run_status),
+      .bist_start_i      (bist_start),
+      .bist_busy_i       (bist_busy),
+      .bist_done_i       (bist_done),
+      .commit_i          (commit),
+      .sample_ready_o    (sample_ready),
+      .stamp_commit_o    (stamp_commit),
+      .slot_enable_i     (slot_enable),
+      .slot_restart_i    (slot_restart),
+      .tree_hold_i       (tree_hold),
+      .tree_enable_o     (tree_slot_enable),
+      .tree_restart_o    (tree_restart),
+      .test_config_i     (test_config),
+      .qual_valid_i      (qual_valid),
+      .qual_pos_i        (qual_pos),
+      .cmp_cfg_i         (cmp_cfg),
+      .cond_cfg_i        (cond_cfg),
+      .branch_cfg_i      (branch_cfg),
+      .counter_cfg_i     (counter_cfg),
+      .timer_cfg_i       (timer_cfg),
+      .holdoff_cfg_i     (holdoff_cfg),
+      .test_qual_valid_i (test_qual_valid),
+      .test_qual_pos_i   (test_qual_pos),
+      .test_cmp_cfg_i    (test_cmp_cfg),
+      .test_cond_cfg_i   (test_cond_cfg),
+      .test_branch_cfg_i (test_branch_cfg),
+      .test_counter_cfg_i(test_counter_cfg),
+      .test_timer_cfg_i  (test_timer_cfg),
+      .test_holdoff_cfg_i(test_holdoff_cfg),
+      .qual_valid_o      (tree_qual_valid),
+      .qual_pos_o        (tree_qual_pos),
+      .cmp_cfg_o         (use_cmp_cfg),
+      .cond_cfg_o        (use_cond_cfg),
+      .branch_cfg_o      (use_branch_cfg),
+      .counter_cfg_o     (use_counter_cfg),
+      .timer_cfg_o       (use_timer_cfg),
+      .holdoff_cfg_o     (use_holdoff_cfg)
+  );
 
   // CONDITION TREE
   word_tag_t                                            tree_tag;
@@ -320,7 +318,7 @@ module lvt_top
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .slot_enable_i (tree_slot_enable),
-      .slot_restart_i(tree_restart_q[TreeDelay-1]),
+      .slot_restart_i(tree_restart),
       .cmp_cfg_i    (use_cmp_cfg),
       .cond_cfg_i   (use_cond_cfg),
       .tag_i        (fe_tag[0]),
@@ -392,13 +390,6 @@ module lvt_top
   );
 
   // TIMESTAMP AND RECORD
-  // The session's own commit comes a clock after the START write, so the record
-  // and re-arm at the stamp input in the START clock are dropped here, as the
-  // session drops every word in flight.
-  logic stamp_commit;
-
-  assign stamp_commit = commit || bist_start;
-
   lvt_stamp #(
       .SPC(SPC)
   ) u_stamp (
