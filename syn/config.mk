@@ -44,6 +44,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 
+# The top control block is mostly the self-test multiplexers, with three pins for
+# every bit they select. At the placer's default of two tracks between pins its 3,481
+# pins need a die perimeter of about 3,340 um, so its core is sized for the pins at 3%
+# utilization rather than for its cells.
+ifeq ($(PNR_UNIT),top_ctrl)
+export CORE_UTILIZATION = 3
+endif
+
 # In the bit timing constants the resizer of timing-driven global placement stops with
 # RSZ-2008 on a flop output of wide fanout, so that unit is placed without it. Repair
 # after placement still times every path.
