@@ -59,6 +59,13 @@ ifeq ($(PNR_UNIT),bitrec_time)
 export GPL_TIMING_DRIVEN = 0
 endif
 
+# The bit recovery control block is mostly flops that take unit inputs directly, and
+# its hold repair needs more delay cells than the resizer's default cap allows.
+ifeq ($(PNR_UNIT),bitrec_ctrl)
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr_hold.tcl
+endif
+
 # PLACEMENT
 # One free site on each side of every cell. Register banks placed abutted left too few
 # Metal2 access points between neighbouring pins, and the detailed router did not

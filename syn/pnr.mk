@@ -30,7 +30,8 @@ pnr-%:
 # The flow's own make decides which of its steps are out of date. The wall time and the
 # commit of the sources go beside the log, and a failed run leaves no status, so the next
 # call runs it again.
-$(PNR_OUT)/%/flow.status: $(SYN_RTL) syn/config.mk syn/pnr.sdc syn/pnr_corners.tcl syn/pnr_fastroute.tcl
+$(PNR_OUT)/%/flow.status: $(SYN_RTL) syn/config.mk syn/pnr.sdc syn/pnr_corners.tcl syn/pnr_fastroute.tcl \
+  syn/pnr_hold.tcl
 	@mkdir -p $(@D)
 	@rm -f $@
 	@commit=$$(git rev-parse --short HEAD 2>/dev/null || echo unknown); \
