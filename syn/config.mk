@@ -44,12 +44,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 
-# The top control block is mostly the self-test multiplexers, with three pins for
-# every bit they select. At the placer's default of two tracks between pins its 3,481
-# pins need a die perimeter of about 3,340 um, so its core is sized for the pins at 3%
-# utilization rather than for its cells.
+# The control blocks of the top and of the slot are mostly multiplexers, with three
+# pins for every bit they select, so their cores are sized for the pins rather than for
+# the cells. At the placer's default of two tracks between pins the 3,481 pins of the
+# top block need a die perimeter of about 3,340 um. In the slot block the buffers that
+# the floorplan puts on its 450 ports, with their padding, took 101% of a core at 40%.
 ifeq ($(PNR_UNIT),top_ctrl)
 export CORE_UTILIZATION = 3
+endif
+ifeq ($(PNR_UNIT),slot_ctrl)
+export CORE_UTILIZATION = 15
 endif
 
 # In the bit timing constants the resizer of timing-driven global placement stops with
