@@ -16,6 +16,7 @@ rtl/lvt_bitrec_nco.sv
 rtl/lvt_bitrec_wide.sv
 rtl/lvt_bitrec_spi.sv
 rtl/lvt_bitrec_i2c.sv
+rtl/lvt_bitrec_ctrl.sv
 rtl/lvt_bitrec.sv
 rtl/lvt_dec_i2c.sv
 rtl/lvt_dec_sync.sv
@@ -24,6 +25,7 @@ rtl/lvt_dec_lin.sv
 rtl/lvt_dec_can.sv
 rtl/lvt_dec_async.sv
 rtl/lvt_fe_reg.sv
+rtl/lvt_slot_ctrl.sv
 rtl/lvt_slot.sv
 rtl/lvt_cmp.sv
 rtl/lvt_cond.sv
@@ -44,5 +46,6 @@ rtl/lvt_bist.sv
 rtl/lvt_regs_check.sv
 rtl/lvt_regs_cfg.sv
 rtl/lvt_regs.sv
+rtl/lvt_top_ctrl.sv
 rtl/lvt_top.sv
 rtl/lvt_top_small.sv

@@ -44,6 +44,18 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 20
 export PLACE_DENSITY ?= 0.60
 
+# The control blocks of the top and of the slot are mostly multiplexers, with three
+# pins for every bit they select, so their cores are sized for the pins rather than for
+# the cells. At the placer's default of two tracks between pins the 3,481 pins of the
+# top block need a die perimeter of about 3,340 um. In the slot block the buffers that
+# the floorplan puts on its 450 ports, with their padding, took 101% of a core at 40%.
+ifeq ($(PNR_UNIT),top_ctrl)
+export CORE_UTILIZATION = 3
+endif
+ifeq ($(PNR_UNIT),slot_ctrl)
+export CORE_UTILIZATION = 15
+endif
+
 # In the bit timing constants the resizer of timing-driven global placement stops with
 # RSZ-2008 on a flop output of wide fanout, so that unit is placed without it. Repair
 # after placement still times every path.
@@ -56,6 +68,13 @@ endif
 ifeq ($(PNR_UNIT),seq)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
+endif
+
+# The bit recovery control block is mostly flops that take unit inputs directly, and
+# its hold repair needs more delay cells than the resizer's default cap allows.
+ifeq ($(PNR_UNIT),bitrec_ctrl)
+export PRE_CTS_TCL = $(PNR_ROOT)/syn/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr_hold.tcl
 endif
 
 # PLACEMENT
