@@ -46,8 +46,8 @@ registered in ``lvt_seq``. On an earlier version, a query of OpenSTA from
 every APB input to every register of ``u_bitrec`` and ``u_slot`` found no
 path, and it was not repeated here.
 
-Every unit is laid out on its own with the small build's parameters. The top
-glue (``lvt_top`` and ``lvt_rst_sync``) is not laid out. The seven parts of
+Every unit is laid out on its own with the small build's parameters, and
+the glue of the top is laid out as ``lvt_top_ctrl``. The seven parts of
 bit recovery of one slot have 48,735 cells in the flow's own synthesis, past
 the 40,000 cells of one layout run, so the slot is laid out in parts (see
 Layout flow).
@@ -131,12 +131,17 @@ table of the finished ones.
 
 ``lvt_slot`` is over the 40,000 cells that one layout run may take (see
 Results), and so is ``lvt_bitrec`` alone, with 41,408 cells after the flow's
-synthesis on the version before this one. The slot is therefore laid out as the sub-modules of bit recovery, both
-decoders and the field-event register, and ``make pnr`` lists these ten
-units in place of ``slot``. No module between ``lvt_bitrec`` and its
-sub-modules groups them, and the RTL is laid out as written, so every
-sub-module is a unit of its own. The cells below come from the flow's own
-``synth`` target run for each unit with this config.
+synthesis on the version before this one. The slot is therefore laid out as
+its sub-modules, and ``make pnr`` lists these twelve units in place of
+``slot``. ``lvt_bitrec`` and ``lvt_slot`` hold no logic of their own, only
+the wiring between their sub-modules, because their control and output
+stages sit in ``lvt_bitrec_ctrl`` and ``lvt_slot_ctrl``. In the same way
+``lvt_top`` holds only wiring, and its glue sits in ``lvt_top_ctrl``, which
+is the unit ``top_ctrl``. The units of ``make pnr`` therefore hold every cell
+of the small build. No module between ``lvt_bitrec`` and its sub-modules
+groups them, and the RTL is laid out as written, so every sub-module is a
+unit of its own. The cells below come from the flow's own ``synth`` target
+run for each unit with this config.
 
 ===============  ===================  ======  =======================================
 Unit             Module               Cells   Outputs
@@ -151,6 +156,8 @@ Unit             Module               Cells   Outputs
 ``dec_async``    ``lvt_dec_async``    2,330   combinational
 ``dec_sync``     ``lvt_dec_sync``     1,381   combinational
 ``fe_reg``       ``lvt_fe_reg``       1,140   registered
+``bitrec_ctrl``  ``lvt_bitrec_ctrl``  430     registered (mode decode, output stage)
+``slot_ctrl``    ``lvt_slot_ctrl``    404     combinational (decoder select)
 ===============  ===================  ======  =======================================
 
 ``lvt_bitrec`` passes only ``SPC`` and ``DECISION_LANES`` down, and
@@ -158,20 +165,18 @@ Unit             Module               Cells   Outputs
 values it has inside the small build. The seven parts of bit recovery add up
 to 48,735 cells.
 
-The own logic of ``lvt_bitrec`` and of ``lvt_slot`` is not laid out, as the
-top glue is not. In ``lvt_bitrec`` it is the mode decode, the stage 5
-registers of the line samples, the break marker and the output register with
-its mode select. In ``lvt_slot`` it is the line override, the two-clock
-enable and restart pipeline of the decoders and the decoder select. The
-flow's synthesis with the sub-modules as black boxes (``SYNTH_BLACKBOXES``)
-gives 420 cells (114 flops) for the first and 405 cells (4 flops) for the
-second. Their paths are timed only in ``make synth-small``.
+``lvt_bitrec_ctrl`` holds the mode decode, the stage 5 registers of the line
+samples, the break marker and the output register with its mode select.
+``lvt_slot_ctrl`` holds the line override, the two-clock enable and restart
+pipeline of the decoders and the decoder select. ``lvt_top_ctrl`` (1,310
+cells) holds the reset synchronizer, the sample-port ready register, the
+slot control at the tree and the test-point multiplexers.
 
 The candidate stage, the timing constants and the wide count register their
 outputs, so the tables, constants and far points of the loop in
 ``lvt_bitrec_nco`` come from flops. Its decisions, like those of the SPI and
 I2C units, leave it unregistered and reach the output register of
-``lvt_bitrec`` through the mode select. The outputs of ``lvt_bitrec_line``
+``lvt_bitrec_ctrl`` through the mode select. The outputs of ``lvt_bitrec_line``
 and the restart of the loop are combinational as well. On these boundaries a
 part is timed only against the budgets of the SDC below, which give each
 side a fifth of the period.
@@ -187,6 +192,13 @@ The settings common to every unit are:
 - ``lvt_seq`` only: core utilization 30% and a placement density of 0.45. At
   40% and 0.60 its incremental global routing after antenna repair stopped
   twice with GRT-0232 (routing congestion too high)
+- ``top_ctrl`` only: core utilization 3%, because its 3,481 pins did not fit
+  the die of 40% (PPL-0024). ``slot_ctrl`` only: 15%, because the buffers on
+  its 450 ports and their padding took 101% of a core at 40% (GPL-0301)
+- ``bitrec_ctrl`` only: hold repair may insert buffers up to half of the
+  instance count (``syn/pnr_hold.tcl``) instead of the resizer's default
+  fifth. Nearly all of its 114 flops take unit inputs directly, and the
+  default cap stopped the flow with RSZ-0060. The hold margin stays 0.2 ns
 - the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners, hold repaired
   with a margin of 0.2 ns
 - one free site on each side of every cell in global and detailed placement
@@ -277,6 +289,7 @@ on a machine shared with other builds and the CI runs, at nice 5 to 15.
 ===========  ======  ======  ==========  =====  ===============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 Unit         Cells   Placed  Area (µm²)  Util.  Die (µm)         Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads  RTL
 ===========  ======  ======  ==========  =====  ===============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
+top_ctrl     1,310   5,228   50,827      0.06   992.8 x 992.8    4.905       7.597       0.408      0.226      0    0         15       1        6c80256
 lvt_stamp    1,035   1,329   21,791      0.49   253.9 x 253.9    9.318       11.255      0.436      0.191      0    0         7        1        1a8c628
 lvt_front    6,131   6,434   86,808      0.43   490.4 x 490.4    8.301       10.826      0.464      0.192      0    0         59       1        9e8dce1
 lvt_regs     13,240  16,035  296,052     0.45   854.4 x 854.4    1.537       6.288       0.465      0.192      0    0         159      2        d614503
@@ -292,6 +305,8 @@ bitrec_i2c   470     511     4,915       0.43   148.8 x 148.8    5.042       7.6
 dec_async    2,330   2,290   24,663      0.41   288.2 x 288.2    2.087       6.500       0.419      0.200      0    0         120      2        03c6d04
 dec_sync     1,381   1,446   14,582      0.43   227.6 x 227.6    2.715       6.762       0.444      0.200      0    0         84       2        03c6d04
 fe_reg       1,140   1,800   22,243      0.61   234.8 x 234.8    8.979       11.098      0.465      0.226      0    0         8        1        9e8dce1
+bitrec_ctrl  430     994     15,731      0.74   188.9 x 188.9    7.925       8.777       0.434      0.199      0    0         8        1        aec6188
+slot_ctrl    404     878     7,537       0.26   213.7 x 213.7    7.066       8.468       0.446      0.243      0    0         4        1        6c80256
 ===========  ======  ======  ==========  =====  ===============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 
 Every unit in the table meets every target. ``bitrec_time`` was placed
@@ -422,29 +437,28 @@ wrong), and the reset of the ``pready_o`` flop removed (unknown outputs and
 What was run
 ------------
 
-======================  =======  =========================================================
-Run                     RTL      Result
-======================  =======  =========================================================
-``make synth-small``    ba29e43  127,722 cells, 3.058 ns setup slack, met
-``make synth-unit``     mixed    ``lvt_slot`` -0.849 ns (ba29e43), the other units meet 1.56 ns
-``make synth``          004cde7  -0.387 ns in ``lvt_bitrec`` (loop before the rebuild)
-``make synth``          earlier  -3.054 ns from ``penable_i``
-``make pnr-<unit>``     mixed    the table under Results, every unit and part but
-                                 ``bitrec_nco`` pass
-``make pnr-seq``        08879d7  two runs, both stopped with GRT-0232 after
-                                 antenna repair, 0.125 ns after global routing
-``make gls``            9e8dce1  fail, 1 of 10 records (carried positions sign-extended)
-``make gls``            ba29e43  pass, 10 records in 483 clocks
-======================  =======  =========================================================
+========================  =======  ===========================================================
+Run                       RTL      Result
+========================  =======  ===========================================================
+``make synth-small``      b11d983  137,561 cells, 3.898 ns setup slack, met
+``make synth-unit``       b11d983  ``lvt_slot`` 0.975 ns and ``lvt_bitrec`` 0.945 ns, missed,
+                                   the other units meet 1.56 ns
+``make synth``            bb91bdf  0.804 ns in ``lvt_bitrec``, missed
+``make pnr-<unit>``       mixed    the table under Results, every unit in it passes
+``make pnr-bitrec_nco``   bb91bdf  stopped with GRT-0116 after -0.396 ns of setup slack
+``make gls``              b11d983  pass, 10 records in 483 clocks
+========================  =======  ===========================================================
+
+The RTL of b11d983 is this version's before the own logic of ``lvt_top``,
+``lvt_slot`` and ``lvt_bitrec`` moved into the control blocks. Those moves
+keep every register name and its function.
 
 The following were not run:
 
-- ``make synth`` on this version's RTL.
-- A finished layout of ``lvt_seq`` on this version's RTL.
+- ``make synth-unit``, ``make synth-small`` and ``make synth`` after the move
+  of the own logic into the control blocks.
+- A finished layout of ``bitrec_nco`` on this version's RTL.
 - KLayout DRC and LVS of the layouts. The router's own DRC is the only
   physical check.
-- The own logic of ``lvt_bitrec`` and ``lvt_slot`` is not laid out.
-- The top level glue of the small build (``lvt_top``, 1,301 cells, and
-  ``lvt_rst_sync``) is not laid out, and no layout of the whole small top
-  exists. Paths across units are timed only before placement, by ``make
-  synth-small``.
+- A layout of the whole small top. Paths across units are timed only before
+  placement, by ``make synth-small``.
