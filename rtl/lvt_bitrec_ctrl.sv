@@ -52,7 +52,7 @@ module lvt_bitrec_ctrl
     output logic      [           SPC-1:0]          assert_o,          // select asserted
     output logic      [           SPC-1:0]          release_o,         // select released
     // Decisions and markers of each mode
-    input  decision_t [DECISION_LANES-1:0]          nco_decision_i,
+    input  decision_t [DECISION_LANES-1:0]          nco_decision_i,    // registered
     input  decision_t [DECISION_LANES-1:0]          spi_decision_i,
     input  marker_t   [    NumMarkers-1:0]          spi_marker_i,
     input  decision_t [DECISION_LANES-1:0]          i2c_decision_i,
@@ -193,27 +193,33 @@ module lvt_bitrec_ctrl
     async_marker[0] = tag_q.valid ? break_marker_q : '0;
   end
 
+  // The loop registers its own decisions, zero in a word of another mode, so
+  // that its path ends at its own flops. They join the others after the
+  // register.
+  decision_t [DECISION_LANES-1:0] sync_decision_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_o <= '0;
-      decision_o <= '0;
+      sync_decision_q <= '0;
       marker_o <= '0;
     end else begin
       tag_o <= tag_q;
-      decision_o <= '0;
+      sync_decision_q <= '0;
       marker_o <= '0;
       if (enable_q && async_mode_q) begin
-        decision_o <= nco_decision_i;
-        marker_o   <= async_marker;
+        marker_o <= async_marker;
       end else if (enable_q && spi_mode_q) begin
-        decision_o <= spi_decision_i;
-        marker_o   <= spi_marker_i;
+        sync_decision_q <= spi_decision_i;
+        marker_o <= spi_marker_i;
       end else if (enable_q && i2c_mode_q) begin
-        decision_o <= i2c_decision_i;
-        marker_o   <= i2c_marker_i;
+        sync_decision_q <= i2c_decision_i;
+        marker_o <= i2c_marker_i;
       end
     end
   end
+
+  assign decision_o = sync_decision_q | nco_decision_i;
 
   // ASSERTIONS
   `LVT_ASSERT(OneMode, $onehot0({uart_mode_q, lin_mode_q, can_mode_q, spi_mode_q, i2c_mode_q}))

@@ -24,7 +24,7 @@ module lvt_bitrec_nco
     input  timing_t                            timing_i,
     input  far_t                               far_i,        // far state of this word
     output origin_t                            origin_o,     // latest bit start of the last word
-    output decision_t     [DECISION_LANES-1:0] decision_o
+    output decision_t     [DECISION_LANES-1:0] decision_o    // registered, zero unless enabled
 );
 
   // A select of a bpos_t value is widened by concatenation, never by a cast or
@@ -643,8 +643,18 @@ module lvt_bitrec_nco
     end
   end
 
+  // DECISION REGISTER
+  // The stage 6 register of the asynchronous modes sits here, at the end of
+  // the loop, and holds zero in a word that is not this mode's.
+  decision_t [DECISION_LANES-1:0] decision_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) decision_q <= '0;
+    else decision_q <= (enable_i && valid_i) ? decision : '0;
+  end
+
   assign origin_o   = origin_q;
-  assign decision_o = valid_i ? decision : '0;
+  assign decision_o = decision_q;
 
   // ASSERTIONS
   `LVT_ASSERT(NcoFarSearchOld, enable_i && valid_i && !stale_i && far_q && mode_q == MODE_SEARCH |-> last_q == Old)

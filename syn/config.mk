@@ -70,6 +70,13 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 endif
 
+# The bit timing loop stopped global routing on congestion (GRT-0116) at 40%
+# utilization, so it gets the same larger core and lower density.
+ifeq ($(PNR_UNIT),bitrec_nco)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
+
 # The bit recovery control block is mostly flops that take unit inputs directly, and
 # its hold repair needs more delay cells than the resizer's default cap allows.
 ifeq ($(PNR_UNIT),bitrec_ctrl)
