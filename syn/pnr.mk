@@ -3,11 +3,13 @@
 # folder. PNR_JOBS flows run at once with PNR_CORES threads each. The slot is over the
 # cell limit of one run, so its bit recovery sub-modules and decoders are laid out in
 # its place. The control blocks of the top, the slot and bit recovery hold every cell
-# of those three levels, so the units below cover the whole small build.
+# of those three levels, so the units below cover the whole small build. The longest
+# runs come first, so that the last jobs are short ones.
 PNR_OUT := build/pnr
-PNR_SLOT_PARTS := bitrec_cand bitrec_nco bitrec_time bitrec_line bitrec_wide bitrec_spi \
-  bitrec_i2c bitrec_ctrl dec_async dec_sync fe_reg slot_ctrl
-PNR_UNITS ?= top_ctrl front stamp regs tree seq bist $(PNR_SLOT_PARTS)
+PNR_SLOT_PARTS := bitrec_nco bitrec_cand bitrec_time bitrec_line bitrec_wide dec_async \
+  dec_sync fe_reg bitrec_spi bitrec_i2c bitrec_ctrl slot_ctrl
+PNR_UNITS ?= tree regs $(firstword $(PNR_SLOT_PARTS)) front seq bist top_ctrl stamp \
+  $(wordlist 2,$(words $(PNR_SLOT_PARTS)),$(PNR_SLOT_PARTS))
 PNR_CORES ?= 1
 PNR_JOBS ?= 3
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \

@@ -83,8 +83,10 @@ yosys dfflibmap -liberty $liberty {*}$dont_use
 yosys opt
 yosys setundef -zero
 # The default delay script with buffering and sizing. The stock flow's speed script takes
-# about ten minutes for one bitrec alone.
-yosys abc -liberty $liberty {*}$dont_use -constr $work/abc.constr -D [expr {$period_ps - 1563}]
+# about ten minutes for one bitrec alone. ABC's goal is 80% of the period: the 10% kept
+# for wires, and 10% more because ABC times no flop clock-to-output or setup and comes
+# out 0.65 to 0.78 ns under OpenSTA on the same netlist of lvt_bitrec.
+yosys abc -liberty $liberty {*}$dont_use -constr $work/abc.constr -D [expr {$period_ps * 8 / 10}]
 yosys splitnets
 yosys opt_clean -purge
 yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
