@@ -20,30 +20,29 @@ the slot's own logic.
 =============  =======  ==============  ======================
 Unit           Cells    Area (µm²)      Setup slack, slow (ns)
 =============  =======  ==============  ======================
-lvt_front      5,050    69,907          11.336
-lvt_bitrec     63,513   816,623         3.898
-lvt_dec_async  3,617    39,070          8.537
-lvt_dec_sync   2,087    21,570          9.344
-lvt_fe_reg     1,556    23,468          7.603
-lvt_slot       762      7,628           13.342
-lvt_tree       14,832   171,585         7.761
-lvt_seq        19,604   253,963         5.650
-lvt_stamp      931      16,614          6.250
-lvt_regs       11,985   250,221         9.391
+lvt_front      5,051    69,789          11.401
+lvt_bitrec     63,391   817,570         3.507
+lvt_dec_async  3,617    39,070          8.541
+lvt_dec_sync   2,087    21,570          9.284
+lvt_fe_reg     1,556    23,468          7.606
+lvt_slot       762      7,628           13.194
+lvt_tree       14,953   172,517         8.122
+lvt_seq        19,648   254,596         5.675
+lvt_stamp      931      16,614          6.004
+lvt_regs       11,947   250,145         9.258
 lvt_bist       12,320   203,978         8.482
-top glue       1,304    22,642          10.838
-whole top      137,561  1,897,269       3.898
+top glue       1,304    22,642          10.609
+whole top      137,567  1,899,587       3.507
 =============  =======  ==============  ======================
 
-Setup is met at both corners (3.898 ns slow, 8.311 ns fast) and hold at
+Setup is met at both corners (3.507 ns slow, 8.277 ns fast) and hold at
 both (0.107 ns at the fast corner). The worst path is the bit recovery loop
-of slot 1, from ``u_nco.far_q`` to ``u_nco.resume_q[0]`` through 37 cells.
-The restart path from the word tag of ``lvt_front`` through the slot
-controllers into the bit recovery tables, which was the worst in the version
-before (3.058 ns), now ends in a select at the end of the candidate stage and
-of ``lvt_bitrec_line``. The DISARM that ends a self-test session is
-registered in ``lvt_seq``. On an earlier version, a query of OpenSTA from
-every APB input to every register of ``u_bitrec`` and ``u_slot`` found no
+of slot 1, from ``u_nco.mode_q[3]`` to a flop of the loop's origin register
+through 38 cells. The restart path from the word tag of ``lvt_front`` through
+the slot controllers into the bit recovery tables ends in a select at the end
+of the candidate stage and of ``lvt_bitrec_line``. The DISARM that ends a
+self-test session is registered in ``lvt_seq``. On an earlier version, a
+query of OpenSTA from every APB input to every register of ``u_bitrec`` and ``u_slot`` found no
 path, and it was not repeated here.
 
 Every unit is laid out on its own with the small build's parameters, and
@@ -64,19 +63,23 @@ version's RTL and script. ``lvt_stamp`` has no row of its own.
 =========================================================  =======  ======================
 Unit                                                       Cells    Setup slack, slow (ns)
 =========================================================  =======  ======================
-lvt_slot (bit recovery, decoders, field-event register)    70,978   0.975
-bit recovery inside one slot                               65,478
-lvt_bitrec alone                                           65,559   0.945
+lvt_slot (bit recovery, decoders, field-event register)    70,567   2.093
+bit recovery inside one slot                               65,067   2.229
+lvt_bitrec alone                                           65,344   2.342
 lvt_seq                                                    107,904  2.022
 lvt_tree                                                   64,199   4.501
-lvt_bist                                                   25,925   2.095
-lvt_regs                                                   22,110   6.789
+lvt_bist                                                   25,925   5.819
+lvt_regs                                                   22,110   9.017
 lvt_front                                                  20,981   8.939
 =========================================================  =======  ======================
 
-Hold slack is at least 0.107 ns at the fast corner in every unit.
+Hold slack is at least 0.107 ns at the fast corner in every unit. The worst
+path of ``lvt_slot`` runs from the configuration input ``cfg_i[125]``
+through the restart of the asynchronous decoder into the field-event
+register. Inside bit recovery the worst path is the loop, from
+``u_nco.mode_q[3]`` to ``u_nco.point_q[7]`` through 64 cells.
 
-Bit recovery misses the target in both slack and size. Each search step of
+Bit recovery meets the slack target but not its size. Each search step of
 the loop works out every outcome (edge, early clamp, late clamp, nominal)
 before the edge is classified. For each outcome it picks the next step's
 search and hunt entries and sums the next step's bounds, so the
@@ -84,9 +87,9 @@ classification only selects, and the chain of steps holds one compare and one
 select per step. The first step of a word starts from the registered state.
 The candidate stage and ``lvt_bitrec_line`` let the slot restart select
 between two precomputed cases at the end, because the restart arrives late
-in the clock. The worst path runs from ``u_nco.far_q`` to
-``u_nco.point_q[7]`` through 69 cells with 0.975 ns of slack. The figures of
-``lvt_slot`` on the way were these:
+in the clock. The loop registers its own decisions, which the control block
+joins with the registered synchronous ones. The figures of ``lvt_slot`` on the
+way were these:
 
 ================================================  =========  ====================
 Version of the loop                               ABC goal   Slack, slow (ns)
@@ -95,21 +98,28 @@ one table pick, compare and sum per step          15.625 ns  -0.849
 the same                                          14.063 ns  -0.179
 next entries picked for every outcome             14.063 ns  0.761
 bounds summed for every outcome as well           14.063 ns  1.039 (restart path 0.833)
-restart selects at the end (this version)         14.063 ns  0.975
+restart selects at the end                        14.063 ns  0.975
+decisions registered in the loop (this version)   12.500 ns  2.093 (bit recovery 2.229)
 ================================================  =========  ====================
 
 A variant that also compared the far and the near view separately in the
-first step gave 1.026 ns. It was not kept, because the gain is within the
-spread of ABC between runs and its layout was not run. Bit recovery now has
-65,478 cells per slot, against 46,270 before and the 20,000 that the rebuilt
-loop aimed at. The parallel outcomes account for the growth.
+first step gave 1.026 ns at the goal of 14.063 ns. It was not kept. Bit
+recovery has 65,067 cells per slot, against 46,270 before the rebuild and the
+20,000 that the rebuilt loop aimed at. The parallel outcomes account for the
+growth.
 
-``syn/synth.tcl`` gives ABC the period less the 1.56 ns kept for wires
-(14.063 ns) as its delay target, so a mapping that meets ABC's own estimate
-also keeps the margin. With the whole period as its target ABC stopped
-improving a path once it was under 15.625 ns, and ``lvt_slot`` had 0.67 ns
-less slack on the same RTL (first two rows above). The layout flow's own
-synthesis keeps the flow's target, which it takes from the SDC clock.
+``syn/synth.tcl`` gives ABC a delay goal of 80% of the period (12.5 ns).
+ABC times no flop clock-to-output or setup, and after its own sizing its
+delay came out 0.65 to 0.78 ns under that of OpenSTA on the same netlist of
+``lvt_bitrec``. With the period less the 1.56 ns kept for wires as its goal,
+ABC found that goal met and stopped sizing, and ``lvt_bitrec`` had 0.943 ns
+in OpenSTA, on the RTL before the loop registered its decisions. On this
+version's RTL a goal of 13.5 ns gave 1.535 ns, 12.8 ns gave 2.076 ns, and
+12.5 ns gives the 2.342 ns of the table, each with under 0.2% more area. With the whole period as its goal ``lvt_slot`` had 0.67 ns less
+slack than with 14.063 ns (first two rows above). The goal steers ABC only.
+The check is still OpenSTA's slack against the 1.56 ns kept for wires. The
+layout flow's own synthesis keeps the flow's target, which it takes from the
+SDC clock.
 
 The comparator area was not reduced. A version with per-weight tables of
 ``A`` and ``B`` was larger, with 67,077 cells against 63,480 for ``lvt_tree``.
@@ -346,39 +356,37 @@ Synthesis of the large build
 
 ``make synth`` synthesizes and times the whole large build with
 ``syn/synth.tcl`` and ``syn/sta.tcl``, before placement, with no parasitics
-and an ideal clock. Its one run on this version's loop was made on the RTL
-of commit bb91bdf, which is this version's RTL before the restart change of
-``lvt_bitrec_line``. It took 49 minutes on a machine shared with layout runs.
-It fails its target with 0.804 ns of setup slack at the slow corner against
-the 1.56 ns kept for wires, and no path has negative slack. TNS is 0 at both
-corners, the fast corner has 8.241 ns of setup slack, and hold is met at both
-(0.107 ns at the fast corner).
+and an ideal clock. Its run on this version's RTL took 55 minutes on a
+machine shared with layout runs. It meets the target with 2.186 ns of setup
+slack at the slow corner against the 1.56 ns kept for wires. The fast corner
+has 8.290 ns of setup slack, and hold is met at both (0.107 ns at the fast
+corner).
 
 =============  =======  ==========  ======================
 Unit           Cells    Area (µm²)  Setup slack, slow (ns)
 =============  =======  ==========  ======================
-lvt_bitrec     261,039  3,167,945   0.804
+lvt_bitrec     261,558  3,178,202   2.186
 lvt_seq        109,507  1,277,339   3.067
-lvt_tree       64,081   721,798     6.445
+lvt_tree       64,081   721,798     6.443
 lvt_bist       26,048   425,901     5.854
-lvt_regs       22,060   468,889     9.010
-lvt_front      21,170   331,623     11.127
-lvt_dec_async  9,965    104,618     5.314
-lvt_dec_sync   5,452    55,260      8.000
-lvt_fe_reg     4,248    63,746      4.483
-lvt_slot       2,204    22,803      13.124
-lvt_stamp      592      14,011      7.189
-top glue       2,513    43,605      10.499
-whole top      528,879  6,697,539   0.804
+lvt_regs       22,127   468,793     9.121
+lvt_front      21,055   330,759     11.127
+lvt_dec_async  9,988    104,669     5.311
+lvt_dec_sync   5,473    55,462      8.023
+lvt_fe_reg     4,248    63,746      4.480
+lvt_slot       2,204    22,803      13.213
+lvt_stamp      592      14,011      6.999
+top glue       2,513    43,605      10.645
+whole top      529,394  6,707,088   2.186
 =============  =======  ==========  ======================
 
 The bit recovery rows cover all four slots. The worst path runs from
-``u_nco.far_q`` to ``u_nco.point_q[7]`` of slot 3 through 63 cells of the
-loop, the same path as in ``make synth-unit``. The DISARM and commit path
-from ``penable_i`` that failed in an earlier version (-3.054 ns) is cut by the
-registered stop, and ``lvt_seq`` now has more than 1.56 ns. The earlier runs
-gave -3.054 ns (428,554 cells, before the registered stop) and -0.387 ns
-(commit 004cde7, the loop before the rebuild).
+``u_nco.mode_q[3]`` to ``u_nco.point_q[7]`` of slot 1 through 67 cells of
+the loop, the same loop as in ``make synth-unit``. The DISARM and commit
+path from ``penable_i`` that failed in an earlier version (-3.054 ns) is cut
+by the registered stop. The earlier runs gave -3.054 ns (428,554 cells,
+before the registered stop), -0.387 ns (the loop before the rebuild) and
+0.804 ns (the rebuilt loop with ABC's goal at 14.063 ns).
 
 Netlist simulation
 ------------------
