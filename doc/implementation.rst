@@ -47,7 +47,7 @@ path, and it was not repeated here.
 
 Every unit is laid out on its own with the small build's parameters, and
 the glue of the top is laid out as ``lvt_top_ctrl``. The seven parts of
-bit recovery of one slot have 48,735 cells in the flow's own synthesis, past
+bit recovery of one slot have 48,762 cells in the flow's own synthesis, past
 the 40,000 cells of one layout run, so the slot is laid out in parts (see
 Layout flow).
 
@@ -157,7 +157,7 @@ run for each unit with this config.
 Unit             Module               Cells   Outputs
 ===============  ===================  ======  =======================================
 ``bitrec_cand``  ``lvt_bitrec_cand``  13,089  registered (search and hunt tables)
-``bitrec_nco``   ``lvt_bitrec_nco``   20,061  decisions combinational, origin registered
+``bitrec_nco``   ``lvt_bitrec_nco``   20,088  registered (decisions, origin)
 ``bitrec_time``  ``lvt_bitrec_time``  6,123   registered
 ``bitrec_line``  ``lvt_bitrec_line``  4,476   combinational
 ``bitrec_wide``  ``lvt_bitrec_wide``  4,155   registered
@@ -166,14 +166,14 @@ Unit             Module               Cells   Outputs
 ``dec_async``    ``lvt_dec_async``    2,330   combinational
 ``dec_sync``     ``lvt_dec_sync``     1,381   combinational
 ``fe_reg``       ``lvt_fe_reg``       1,140   registered
-``bitrec_ctrl``  ``lvt_bitrec_ctrl``  430     registered (mode decode, output stage)
+``bitrec_ctrl``  ``lvt_bitrec_ctrl``  420     registered, with the loop's decisions ORed in
 ``slot_ctrl``    ``lvt_slot_ctrl``    404     combinational (decoder select)
 ===============  ===================  ======  =======================================
 
 ``lvt_bitrec`` passes only ``SPC`` and ``DECISION_LANES`` down, and
 ``lvt_bitrec_wide`` declares no parameter, so every part takes exactly the
 values it has inside the small build. The seven parts of bit recovery add up
-to 48,735 cells.
+to 48,762 cells.
 
 ``lvt_bitrec_ctrl`` holds the mode decode, the stage 5 registers of the line
 samples, the break marker and the output register with its mode select.
@@ -184,10 +184,11 @@ slot control at the tree and the test-point multiplexers.
 
 The candidate stage, the timing constants and the wide count register their
 outputs, so the tables, constants and far points of the loop in
-``lvt_bitrec_nco`` come from flops. Its decisions, like those of the SPI and
-I2C units, leave it unregistered and reach the output register of
-``lvt_bitrec_ctrl`` through the mode select. The outputs of ``lvt_bitrec_line``
-and the restart of the loop are combinational as well. On these boundaries a
+``lvt_bitrec_nco`` come from flops. The loop registers its own decisions,
+zero in a word of another mode, and ``lvt_bitrec_ctrl`` ORs them with its
+own output register, which takes the SPI and I2C decisions through the mode
+select. The SPI and I2C decisions, the outputs of ``lvt_bitrec_line`` and the
+restart of the loop are combinational. On these boundaries a
 part is timed only against the budgets of the SDC below, which give each
 side a fifth of the period.
 
@@ -396,7 +397,7 @@ flow's own synthesis (``PNR_UNIT=small``, synthesis only), with the kit's cell
 models and ``-gno-specify``. The units were laid out separately and no
 netlist of the whole top comes out of layout, so this is the closest netlist
 to what was laid out: the same flow, configuration and constraints. The
-netlist of RTL 08879d7 has 260,013 cells, of which 135,575 are
+netlist of this version's RTL has 288,048 cells, of which 138,063 are
 ``sg13g2_buf_1`` that the flow puts on pass-through wires between flattened
 units and removes again at floorplan. Every flop starts unknown. Synthesis
 takes about 10 minutes, and the Icarus build and run about 45 seconds.
@@ -433,9 +434,9 @@ from its own stimulus and the specification:
 - The trigger history is read again, ``REARM_TS_LO`` and ``REARM_TS_HI`` must
   hold the last timestamp plus 8, and exactly 10 records must have left.
 
-The run on the RTL of commit ba29e43, which this version holds, passed with
-all 10 records in 483 clocks. On the RTL of 9e8dce1, whose netlist sign-extends the carried
-bit-recovery positions, frame 2 of the first arming (start edge at position
+The run on this version's RTL passed with all 10 records in 483 clocks. On
+the RTL of 9e8dce1, whose netlist sign-extends the carried bit-recovery
+positions, frame 2 of the first arming (start edge at position
 5) gave no record and no later frame gave one, so 1 of the 10 records left.
 Two faults planted in copies of the netlist of 004cde7 were caught: the
 timestamp's bit 0 of ``record_o`` tied to 0 (both records and ``LAST_TS_LO``

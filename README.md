@@ -99,13 +99,13 @@ against the reference model.
 | Mutants | every one killed or proved equivalent | 41 killed, 0 survived, 3 proved equivalent by eqy, 2 waived, 15 lines gone, of 61 rows, in one `make ci` of this version | `make mutants`, `make ci` |
 | Self-test stuck-at coverage of `lvt_tree` and `lvt_seq` in 65,536 clocks, uniform sample | at least 90% | 63.6% of a sample of 8,192 of this version's 782,949 collapsed faults (95% interval 62.6% to 64.6%), `lvt_seq` 64.4%, `lvt_tree` 62.2%, missed | `make bist-coverage BIST_COV_ARGS="--sample 8192 --sample-seed 3"` |
 | Self-test stuck-at coverage, every collapsed fault | at least 90% | 63.6% of this version's 782,949 collapsed faults (498,302 detected), `lvt_seq` 64.7%, `lvt_tree` 62.0%, missed, with the undetected faults in `build/bist_coverage/undetected.tsv` | `make bist-coverage` |
-| 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | 0.975 ns in `lvt_slot` and 0.945 ns in `lvt_bitrec` (the bit recovery loop), missed, on this version's RTL before its own logic moved into the control blocks. `lvt_seq` has 2.022 ns, and every other unit in the implementation note's table meets it | `make synth-unit` |
-| 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | 0.804 ns in the bit recovery loop (528,879 cells), missed, on this version's RTL before the restart change of `lvt_bitrec_line` | `make synth` |
-| 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 3.898 ns (the bit recovery loop of slot 1), met, on the RTL of the row above | `make synth-small` |
+| 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | 2.022 ns in `lvt_seq`, the least of every unit, with 2.093 ns in `lvt_slot` and 2.342 ns in `lvt_bitrec`, met | `make synth-unit` |
+| 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | 2.186 ns in the bit recovery loop (529,394 cells), met | `make synth` |
+| 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 3.507 ns (the bit recovery loop of slot 1), met | `make synth-small` |
 | Layout of `lvt_top_ctrl` (the glue of the top), `lvt_stamp`, `lvt_front`, `lvt_regs`, `lvt_bist` and `lvt_tree`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner), each on RTL that this version holds unchanged | `make pnr`, `make pnr-report` |
 | Layout of `lvt_seq`, small build | as above | pass, 0.129 ns of setup slack at the slow corner, in a 30% core | `make pnr-seq` |
 | Layout of the slot, small build, in twelve parts (seven bit recovery modules, the bit recovery and slot control blocks, both decoders, the field-event register) | as above | eleven parts pass, least setup slack 0.943 ns (`bitrec_cand`, slow corner). `bitrec_nco` did not finish: global routing stopped on congestion (GRT-0116) with -0.396 ns of setup slack at the slow corner after repair, missed | `make pnr` |
-| Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes on this version's RTL, 10 records checked in 483 clocks, nine of them from frames whose decisions are carried into the upper half of the next word. The netlist of the version before gave 1 of the 10 | `make gls` |
+| Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes on this version's RTL, 10 records checked in 483 clocks, nine of them from frames whose decisions are carried into the upper half of the next word | `make gls` |
 | CI wall time | half an hour | 1,096 s with 6 jobs on 6 cores (4,887 s of CPU) from `.ci/run` on a clean clone with an empty HOME, beside a 2-core CI run, met | `make ci` |
 | CI wall time, 2 cores | well inside the 120-minute limit of `.ci/run` | 3,258 s (54 minutes, 5,087 s of CPU) from `.ci/run` on a clean clone pinned to 2 cores, beside the 6-core run above, met | `make ci JOBS=2` |
 
@@ -147,12 +147,9 @@ protocol and build measures coverage in their place.
 Each line is a missed target, a test or check that fails, or a feature not
 built yet, with its reason.
 
-- Bit recovery misses the 1.56 ns kept for wires before placement, with
-  0.975 ns in `lvt_slot` (`make synth-unit`) and 0.804 ns in the whole large
-  build (`make synth`), and its 65,478 cells per slot are over the 20,000 of
-  its budget. Every step works out its outcomes in parallel, which more than
-  doubled the loop's cells, and the first step from the registered state
-  still carries a wide fanout of the far-state select.
+- Bit recovery has 65,067 cells per slot (`make synth-unit`), over the
+  20,000 of its budget. Every step of the loop works out its outcomes in
+  parallel, which more than doubled the loop's cells.
 - The self-test misses its 90% stuck-at target. About half of the
   comparators of a random period select a field that no generated lane
   carries, and the counters and timers have no control points inside them.
