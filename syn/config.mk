@@ -71,10 +71,14 @@ export PLACE_DENSITY = 0.45
 endif
 
 # The bit timing loop stopped global routing on congestion (GRT-0116) at 40%
-# utilization, so it gets the same larger core and lower density.
+# utilization, so it gets the same larger core and lower density. Its repair after
+# global routing aims for 0.3 ns of setup slack rather than 0, because that slack came
+# out at 0.016 ns and the parasitics of detailed routing may take it. This is a
+# tighter target for the repair, and the check is still slack against zero.
 ifeq ($(PNR_UNIT),bitrec_nco)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
+export SETUP_SLACK_MARGIN = 0.3
 endif
 
 # The bit recovery control block is mostly flops that take unit inputs directly, and

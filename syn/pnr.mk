@@ -10,8 +10,9 @@ PNR_SLOT_PARTS := bitrec_nco bitrec_cand bitrec_time bitrec_line bitrec_wide dec
   dec_sync fe_reg bitrec_spi bitrec_i2c bitrec_ctrl slot_ctrl
 PNR_UNITS ?= tree regs $(firstword $(PNR_SLOT_PARTS)) front seq bist top_ctrl stamp \
   $(wordlist 2,$(words $(PNR_SLOT_PARTS)),$(PNR_SLOT_PARTS))
-PNR_CORES ?= 1
-PNR_JOBS ?= 3
+# Two threads per flow, and as many flows as that fills the machine's cores.
+PNR_CORES ?= 2
+PNR_JOBS ?= $(shell n=$$(nproc); echo $$(( n >= 4 ? n / 2 : 1 )))
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_ROOT=$(CURDIR) PNR_UNIT=$(1) \
   WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(1) NUM_CORES=$(PNR_CORES)
