@@ -287,7 +287,10 @@ took one of three decision steps, and a CAN frame lost after an error frame.
      - The candidate stage tabulates the step outcomes for every start
        position, and the loop chains up to three table picks. Each step
        works out the next entries and bounds of every outcome in parallel,
-       so the classification only selects.
-     - ``make synth-unit`` on ``lvt_slot``. Not met: the loop reaches
-       0.975 ns against the 1.56 ns kept for wires, with 65,478 cells of bit
-       recovery per slot (see the implementation note, Unit timing).
+       so the classification only selects. The loop registers its own
+       decisions, and synthesis gives ABC a goal of 80% of the period.
+     - ``make synth-unit`` on ``lvt_slot``: 2.093 ns against the 1.56 ns
+       kept for wires, met, with 65,067 cells of bit recovery per slot (see
+       the implementation note, Unit timing). ``make synth``: 2.186 ns in the
+       loop, met. ``make pnr``: the loop's unit ``bitrec_nco`` passes with
+       0.519 ns at the slow corner.

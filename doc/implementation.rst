@@ -4,7 +4,7 @@ Implementation
 The block is built for IHP SG13G2 with the stock OpenROAD flow scripts at one
 64 MHz clock (15.625 ns). The large build is synthesized and timed as a whole
 but not laid out. The small build is laid out unit by unit, because the whole
-small top has 137,561 cells after synthesis (``make synth-small``), far over
+small top has 137,567 cells after synthesis (``make synth-small``), far over
 the 40,000 cells that one layout run may take.
 
 Units and sizes
@@ -203,6 +203,12 @@ The settings common to every unit are:
 - ``lvt_seq`` only: core utilization 30% and a placement density of 0.45. At
   40% and 0.60 its incremental global routing after antenna repair stopped
   twice with GRT-0232 (routing congestion too high)
+- ``bitrec_nco`` only: the same 30% and 0.45, because at 40% its incremental
+  global routing stopped with GRT-0116 (congestion). Its repair after global
+  routing aims for 0.3 ns of setup slack (``SETUP_SLACK_MARGIN``), because a
+  run with the default aim of 0 ns left 0.016 ns there, which the parasitics
+  of detailed routing could take. The check of the result is still slack
+  against zero
 - ``top_ctrl`` only: core utilization 3%, because its 3,481 pins did not fit
   the die of 40% (PPL-0024). ``slot_ctrl`` only: 15%, because the buffers on
   its 450 ports and their padding took 101% of a core at 40% (GPL-0301)
@@ -218,8 +224,9 @@ The settings common to every unit are:
   every layer
 - fill cells only (``sg13g2_fill_1``, ``sg13g2_fill_2``), because the decap
   cells break rule M1.b of the kit's DRC deck
-- ``PNR_JOBS`` flows at once (3 by default) with ``PNR_CORES`` threads each
-  (1 by default)
+- ``PNR_JOBS`` flows at once with ``PNR_CORES`` threads each. By default
+  each flow has two threads and there are half as many flows as the machine
+  has cores (one flow below four cores)
 
 After the final report the flow runs ``syn/pnr_corners.tcl``. With the
 parasitics that the flow extracted, it writes the worst setup and hold slack
@@ -288,69 +295,81 @@ there.
 Results
 -------
 
-The figures come from ``make pnr-report`` after each unit's own ``make
-pnr-<unit>`` run. Cells are counted after the flow's synthesis, and placed
-cells, area and utilization in the final layout without fill cells. Slack is
-in ns with the parasitics that the flow extracted. Threads are those of the
-flow, and the RTL column gives the commit of the sources. Every row is the
-layout of RTL that this version still holds unchanged for that unit. The
-rows of commits d614503 and 03c6d04 are from earlier work, and the others ran
-on a machine shared with other builds and the CI runs, at nice 5 to 15.
+The figures come from one plain ``make pnr`` of this version from a clean
+checkout, on a machine with 8 cores, which ran 4 flows at once with 2 threads
+each at nice 5, beside a 2-core CI run. The whole run took 173 minutes, and
+``make pnr`` ended with PASS. Cells are counted after the flow's synthesis,
+and placed cells, area and utilization in the final layout without fill
+cells. Slack is in ns with the parasitics that the flow extracted. Threads
+are those of the flow, and the RTL column gives the commit of the sources.
 
 ===========  ======  ======  ==========  =====  ===============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 Unit         Cells   Placed  Area (µm²)  Util.  Die (µm)         Setup slow  Setup fast  Hold slow  Hold fast  DRC  Unrouted  Minutes  Threads  RTL
 ===========  ======  ======  ==========  =====  ===============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
-top_ctrl     1,310   5,228   50,827      0.06   992.8 x 992.8    4.905       7.597       0.408      0.226      0    0         15       1        6c80256
-lvt_stamp    1,035   1,329   21,791      0.49   253.9 x 253.9    9.318       11.255      0.436      0.191      0    0         7        1        1a8c628
-lvt_front    6,131   6,434   86,808      0.43   490.4 x 490.4    8.301       10.826      0.464      0.192      0    0         59       1        9e8dce1
-lvt_regs     13,240  16,035  296,052     0.45   854.4 x 854.4    1.537       6.288       0.465      0.192      0    0         159      2        d614503
-lvt_bist     13,554  16,786  257,425     0.47   783.4 x 783.4    1.592       8.191       0.461      0.185      0    0         34       2        9e8dce1
-lvt_tree     18,488  18,719  216,391     0.40   774.8 x 774.8    2.989       7.781       0.508      0.207      0    0         208      3        03c6d04
-lvt_seq      22,019  24,376  322,847     0.34   1011.3 x 1011.3  0.129       6.760       0.470      0.193      0    0         51       4        77a296a
-bitrec_cand  13,089  14,676  197,946     0.43   716.9 x 716.9    0.943       8.037       0.461      0.191      0    0         66       2        bb91bdf
-bitrec_time  6,123   7,693   99,400      0.47   500.9 x 500.9    2.945       8.729       0.583      0.258      0    0         35       1        9e8dce1
-bitrec_line  4,476   4,374   48,136      0.40   388.2 x 388.2    3.337       7.697       0.434      0.201      0    0         39       1        b11d983
-bitrec_wide  4,155   4,674   50,923      0.44   383.3 x 383.3    1.370       8.181       0.467      0.194      0    0         28       1        9e8dce1
-bitrec_spi   361     422     4,006       0.47   134.1 x 134.1    5.710       7.926       0.455      0.229      0    0         19       2        03c6d04
-bitrec_i2c   470     511     4,915       0.43   148.8 x 148.8    5.042       7.692       0.339      0.189      0    0         19       2        03c6d04
-dec_async    2,330   2,290   24,663      0.41   288.2 x 288.2    2.087       6.500       0.419      0.200      0    0         120      2        03c6d04
-dec_sync     1,381   1,446   14,582      0.43   227.6 x 227.6    2.715       6.762       0.444      0.200      0    0         84       2        03c6d04
-fe_reg       1,140   1,800   22,243      0.61   234.8 x 234.8    8.979       11.098      0.465      0.226      0    0         8        1        9e8dce1
-bitrec_ctrl  430     994     15,731      0.74   188.9 x 188.9    7.925       8.777       0.434      0.199      0    0         8        1        aec6188
-slot_ctrl    404     878     7,537       0.26   213.7 x 213.7    7.066       8.468       0.446      0.243      0    0         4        1        6c80256
+top_ctrl     1,310   5,228   50,827      0.06   992.8 x 992.8    4.905       7.597       0.408      0.226      0    0         10       2        66b47bd
+lvt_stamp    1,035   1,329   21,791      0.49   253.9 x 253.9    9.318       11.255      0.436      0.191      0    0         8        2        66b47bd
+lvt_front    6,131   6,434   86,808      0.43   490.4 x 490.4    8.301       10.826      0.464      0.192      0    0         36       2        66b47bd
+lvt_regs     13,240  16,035  296,052     0.45   854.4 x 854.4    1.537       6.288       0.465      0.192      0    0         58       2        66b47bd
+lvt_bist     13,554  16,786  257,425     0.47   783.4 x 783.4    1.592       8.191       0.461      0.185      0    0         58       2        66b47bd
+lvt_tree     18,488  18,719  216,391     0.40   774.8 x 774.8    2.989       7.781       0.508      0.207      0    0         106      2        66b47bd
+lvt_seq      22,019  24,376  322,847     0.34   1011.3 x 1011.3  0.129       6.760       0.470      0.193      0    0         97       2        66b47bd
+bitrec_cand  13,089  14,676  197,946     0.43   716.9 x 716.9    0.943       8.037       0.461      0.191      0    0         60       2        66b47bd
+bitrec_nco   20,088  22,646  236,024     0.32   894.6 x 894.6    0.519       7.803       0.477      0.198      0    0         103      2        66b47bd
+bitrec_time  6,123   7,693   99,400      0.47   500.9 x 500.9    2.945       8.729       0.583      0.258      0    0         22       2        66b47bd
+bitrec_line  4,476   4,374   48,136      0.40   388.2 x 388.2    3.337       7.697       0.434      0.201      0    0         19       2        66b47bd
+bitrec_wide  4,155   4,674   50,923      0.44   383.3 x 383.3    1.370       8.181       0.467      0.194      0    0         20       2        66b47bd
+bitrec_spi   361     422     4,006       0.47   134.1 x 134.1    5.710       7.926       0.455      0.229      0    0         4        2        66b47bd
+bitrec_i2c   470     511     4,915       0.43   148.8 x 148.8    5.042       7.692       0.339      0.189      0    0         5        2        66b47bd
+dec_async    2,330   2,290   24,663      0.41   288.2 x 288.2    2.087       6.500       0.419      0.200      0    0         13       2        66b47bd
+dec_sync     1,381   1,446   14,582      0.43   227.6 x 227.6    2.715       6.762       0.444      0.200      0    0         10       2        66b47bd
+fe_reg       1,140   1,800   22,243      0.61   234.8 x 234.8    8.979       11.098      0.465      0.226      0    0         8        2        66b47bd
+bitrec_ctrl  420     986     15,695      0.74   188.4 x 188.4    8.062       8.831       0.432      0.193      0    0         4        2        66b47bd
+slot_ctrl    404     878     7,537       0.26   213.7 x 213.7    7.066       8.468       0.446      0.243      0    0         3        2        66b47bd
 ===========  ======  ======  ==========  =====  ===============  ==========  ==========  =========  =========  ===  ========  =======  =======  =======
 
-Every unit in the table meets every target. ``bitrec_time`` was placed
-without timing-driven global placement (see ``syn/config.mk``), because the
-resizer of that step stopped with RSZ-2008 on a flop output of wide fanout.
+Every unit meets every target. The least setup slack is 0.129 ns in
+``lvt_seq`` at the slow corner, and the least hold slack 0.185 ns in
+``lvt_bist`` at the fast corner. Every unit whose RTL and settings did not
+change since its last layout gave the same figures again. ``bitrec_time``
+was placed without timing-driven global placement (see ``syn/config.mk``),
+because the resizer of that step stopped with RSZ-2008 on a flop output of
+wide fanout.
 
-``bitrec_nco`` has no finished layout on this version's RTL, which has
-20,061 cells after the flow's synthesis (8,891 before the outcomes were
-worked out in parallel). Its run with three threads placed it at 40%
-utilization, and global routing had no overflow at first. The repair after
-global routing left -0.396 ns of setup slack at the slow corner (from
--2.603 ns) on 14 endpoints, the worst of them the decision output
-``decision_o[12]``, whose budget in the SDC is a fifth of the period. The
-incremental global routing after that repair then stopped with GRT-0116
-(congestion). The layout of the RTL before had -2.101 ns at the slow corner
-on the path from ``far_i[10]``. No second run of this RTL was made, so the
-larger core that let ``lvt_seq`` route was not tried on it.
+``bitrec_nco`` has 20,088 cells after the flow's synthesis (8,891 before the
+outcomes were worked out in parallel). After the repair that follows global
+routing it had 0.316 ns of setup slack at the slow corner, and the final
+layout has 0.519 ns, on the path from ``far_i[12]`` into a flop of the loop.
+The loop registers its own decisions, so no output of the unit is
+combinational any more. Three earlier layouts of the loop did not pass:
+
+=============================================  ================================================
+Layout                                         Result
+=============================================  ================================================
+one outcome per step, 40%                      -2.101 ns at the slow corner, from ``far_i[10]``
+outcomes in parallel, decisions                -0.396 ns after repair on ``decision_o[12]``,
+unregistered, 40%                              then GRT-0116 (congestion) in global routing
+decisions registered, 30%, repair aim 0 ns     0.016 ns after repair, from ``far_i[14]`` to
+                                               ``pending_q[2]``. Stopped in detailed routing,
+                                               not finished
+decisions registered, 30%, repair aim 0.3 ns   0.519 ns, pass (this version)
+=============================================  ================================================
 
 In ``lvt_regs`` the worst setup path at the slow corner is the APB read from
 ``paddr_i[5]`` through the read multiplexer to ``prdata_o[23]``. It goes from
 input to output, so it spends the budgets of both sides. The input paths of
 every unit carry hold buffers for the pessimistic minimum input delay.
 
-The detailed router converged in four to nine passes in every unit. In an
-earlier layout of ``bitrec_nco`` one violation stayed from the sixth to the
-seventeenth pass, and the router cleared it in the twentieth.
+The first detailed routing of every unit converged in three to five passes.
+In six units (``lvt_regs``, ``lvt_bist``, ``lvt_tree``, ``lvt_seq``,
+``bitrec_nco`` and ``top_ctrl``) antenna repair followed, and the second
+routing converged in two or three passes.
 
 ``lvt_seq`` is laid out in a larger core than the other units (see Layout
 flow). At 40% utilization two runs on its RTL placed and routed globally with
 0.125 ns of setup slack, and after antenna repair (136 diodes) the incremental
 global routing stopped both times with GRT-0232. With 30% and a placement
-density of 0.45 it finished in 51 minutes with four threads, with 0.129 ns of
-setup slack at the slow corner.
+density of 0.45 it passes with 0.129 ns of setup slack at the slow corner,
+the same with four threads on an earlier run and with two in this one.
 
 Synthesis of the large build
 ----------------------------
@@ -449,24 +468,19 @@ What was run
 ========================  =======  ===========================================================
 Run                       RTL      Result
 ========================  =======  ===========================================================
-``make synth-small``      b11d983  137,561 cells, 3.898 ns setup slack, met
-``make synth-unit``       b11d983  ``lvt_slot`` 0.975 ns and ``lvt_bitrec`` 0.945 ns, missed,
-                                   the other units meet 1.56 ns
-``make synth``            bb91bdf  0.804 ns in ``lvt_bitrec``, missed
-``make pnr-<unit>``       mixed    the table under Results, every unit in it passes
-``make pnr-bitrec_nco``   bb91bdf  stopped with GRT-0116 after -0.396 ns of setup slack
-``make gls``              b11d983  pass, 10 records in 483 clocks
+``make synth-small``      41fd2ab  137,567 cells, 3.507 ns setup slack, met
+``make synth-unit``       41fd2ab  every unit meets 1.56 ns, the least 2.022 ns in ``lvt_seq``
+``make synth``            41fd2ab  529,394 cells, 2.186 ns in ``lvt_bitrec``, met
+``make pnr``              66b47bd  every one of the 19 units passes (table under Results)
+``make gls``              41fd2ab  pass, 10 records in 483 clocks
 ========================  =======  ===========================================================
 
-The RTL of b11d983 is this version's before the own logic of ``lvt_top``,
-``lvt_slot`` and ``lvt_bitrec`` moved into the control blocks. Those moves
-keep every register name and its function.
+The RTL of 41fd2ab is this version's. The synthesis runs used the ABC goal
+of 80% of the period that this version's ``syn/synth.tcl`` gives, and the
+layout the settings of this version's ``syn/config.mk``.
 
 The following were not run:
 
-- ``make synth-unit``, ``make synth-small`` and ``make synth`` after the move
-  of the own logic into the control blocks.
-- A finished layout of ``bitrec_nco`` on this version's RTL.
 - KLayout DRC and LVS of the layouts. The router's own DRC is the only
   physical check.
 - A layout of the whole small top. Paths across units are timed only before

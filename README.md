@@ -102,9 +102,7 @@ against the reference model.
 | 64 MHz at the slow corner before placement, each unit alone, 1.56 ns kept for wires | no unit below 1.56 ns | 2.022 ns in `lvt_seq`, the least of every unit, with 2.093 ns in `lvt_slot` and 2.342 ns in `lvt_bitrec`, met | `make synth-unit` |
 | 64 MHz at the slow corner before placement, whole large build | no path below 1.56 ns | 2.186 ns in the bit recovery loop (529,394 cells), met | `make synth` |
 | 64 MHz at the slow corner before placement, whole small build | no path below 1.56 ns | 3.507 ns (the bit recovery loop of slot 1), met | `make synth-small` |
-| Layout of `lvt_top_ctrl` (the glue of the top), `lvt_stamp`, `lvt_front`, `lvt_regs`, `lvt_bist` and `lvt_tree`, small build, each as its own block | every net routed, no router DRC violation, no negative slack at either corner | pass, least setup slack 1.537 ns (`lvt_regs`, slow corner), each on RTL that this version holds unchanged | `make pnr`, `make pnr-report` |
-| Layout of `lvt_seq`, small build | as above | pass, 0.129 ns of setup slack at the slow corner, in a 30% core | `make pnr-seq` |
-| Layout of the slot, small build, in twelve parts (seven bit recovery modules, the bit recovery and slot control blocks, both decoders, the field-event register) | as above | eleven parts pass, least setup slack 0.943 ns (`bitrec_cand`, slow corner). `bitrec_nco` did not finish: global routing stopped on congestion (GRT-0116) with -0.396 ns of setup slack at the slow corner after repair, missed | `make pnr` |
+| Layout of the small build unit by unit: `lvt_top_ctrl` (the glue of the top), `lvt_stamp`, `lvt_front`, `lvt_regs`, `lvt_bist`, `lvt_tree`, `lvt_seq`, and the slot in twelve parts (seven bit recovery modules, the bit recovery and slot control blocks, both decoders, the field-event register), 19 units | every net routed, no router DRC violation, no negative slack at either corner | all 19 pass in one run from a clean checkout, least setup slack 0.129 ns (`lvt_seq`, slow corner), 0.519 ns in the bit recovery loop (`bitrec_nco`), least hold slack 0.185 ns | `make pnr` |
 | Synthesized netlist of the small build from X in Icarus | one top-level test passes, control outputs known after reset | passes on this version's RTL, 10 records checked in 483 clocks, nine of them from frames whose decisions are carried into the upper half of the next word | `make gls` |
 | CI wall time | half an hour | 1,096 s with 6 jobs on 6 cores (4,887 s of CPU) from `.ci/run` on a clean clone with an empty HOME, beside a 2-core CI run, met | `make ci` |
 | CI wall time, 2 cores | well inside the 120-minute limit of `.ci/run` | 3,258 s (54 minutes, 5,087 s of CPU) from `.ci/run` on a clean clone pinned to 2 cores, beside the 6-core run above, met | `make ci JOBS=2` |
@@ -136,6 +134,18 @@ OpenROAD flow with the IHP kit must be on the machine.
 | `make gls` | the Icarus test of the synthesized small build (not in CI) |
 | `make bist-coverage` | stuck-at fault simulation of the TREE session (not in CI) |
 
+The whole small top has 137,567 cells after synthesis, over the 40,000
+cells of one layout run, so `make pnr` lays it out unit by unit. The units
+are the glue of the top (`lvt_top_ctrl`), `lvt_stamp`, `lvt_front`,
+`lvt_regs`, `lvt_bist`, `lvt_tree`, `lvt_seq` and the slot in twelve parts,
+19 in all, and together they hold every cell of the small build. Each is laid
+out on its own with the SDC's budgets at its ports. `make pnr` fails on a
+unit that misses a target (negative slack at either corner, a router DRC
+violation, an unrouted net, over 40,000 cells) or did not finish. It runs
+half as many flows as the machine has cores, two threads each, and took
+173 minutes on 8 cores. The large build is synthesized and timed as a whole
+(`make synth`, about an hour) but not laid out.
+
 `make ci` ends with its wall and CPU time. Known failing tests go in
 `dv/tests/tests_known.list` with their reasons, and it holds one in this
 version (see Known issues). In `make ci` the twenty 2,500-frame random runs
@@ -153,14 +163,9 @@ built yet, with its reason.
 - The self-test misses its 90% stuck-at target. About half of the
   comparators of a random period select a field that no generated lane
   carries, and the counters and timers have no control points inside them.
-- The layout of `bitrec_nco` (20,061 cells) did not finish. After the repair
-  that follows global routing it had -0.396 ns of setup slack at the slow
-  corner, the worst endpoint on the decision outputs that leave it
-  unregistered, and the incremental global routing then stopped on congestion
-  (GRT-0116). A larger core was not tried on it (`make pnr-bitrec_nco`).
 - The slot is laid out as twelve parts, because bit recovery alone is over
   the 40,000 cells of one layout run, and no layout of the whole small top
-  (137,561 cells) exists. The unregistered boundaries between the parts are
+  (137,567 cells) exists. The unregistered boundaries between the parts are
   timed only against the budgets of `syn/pnr.sdc`.
 - KLayout DRC and LVS were not run. The router's own DRC is the only
   physical check.
