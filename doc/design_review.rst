@@ -290,7 +290,8 @@ took one of three decision steps, and a CAN frame lost after an error frame.
        so the classification only selects. The loop registers its own
        decisions, and synthesis gives ABC a goal of 80% of the period.
      - ``make synth-unit`` on ``lvt_slot``: 2.093 ns against the 1.56 ns
-       kept for wires, met, with 65,067 cells of bit recovery per slot (see
-       the implementation note, Unit timing). ``make synth``: 2.186 ns in the
+       kept for wires, met (see the implementation note, Unit timing). The
+       65,067 cells of bit recovery per slot miss its 20,000-cell budget,
+       which the known issues list. ``make synth``: 2.186 ns in the
        loop, met. ``make pnr``: the loop's unit ``bitrec_nco`` passes with
        0.519 ns at the slow corner.

@@ -122,7 +122,8 @@ layout flow's own synthesis keeps the flow's target, which it takes from the
 SDC clock.
 
 The comparator area was not reduced. A version with per-weight tables of
-``A`` and ``B`` was larger, with 67,077 cells against 63,480 for ``lvt_tree``.
+``A`` and ``B`` was larger on an earlier version, with 67,077 cells against
+63,480 for ``lvt_tree``.
 
 Layout flow
 -----------
@@ -140,8 +141,8 @@ that reads the sources prints them ahead of the synthesis log, for example
 table of the finished ones.
 
 ``lvt_slot`` is over the 40,000 cells that one layout run may take (see
-Results), and so is ``lvt_bitrec`` alone, with 41,408 cells after the flow's
-synthesis on the version before this one. The slot is therefore laid out as
+Results), and so is ``lvt_bitrec`` alone, whose seven parts have 48,762 cells
+in the flow's synthesis. The slot is therefore laid out as
 its sub-modules, and ``make pnr`` lists these twelve units in place of
 ``slot``. ``lvt_bitrec`` and ``lvt_slot`` hold no logic of their own, only
 the wiring between their sub-modules, because their control and output
@@ -261,7 +262,7 @@ moves long wires to Metal4 and Metal5. With both settings, global routing of
 ``lvt_regs`` used 14% and 11% of Metal4 and Metal5, its Metal2 demand fell
 from 89,848 to 61,334 (in the global router's units), and the first detailed
 pass left 9,988 violations. ``lvt_stamp`` and ``lvt_front`` had already passed
-without either setting and were not laid out again.
+without either setting, and both pass with them in the run under Results.
 
 Constraints
 -----------
@@ -475,7 +476,7 @@ Run                       RTL      Result
 ``make gls``              41fd2ab  pass, 10 records in 483 clocks
 ========================  =======  ===========================================================
 
-The RTL of 41fd2ab is this version's. The synthesis runs used the ABC goal
+The RTL of 41fd2ab and 66b47bd is the same, and it is this version's. The synthesis runs used the ABC goal
 of 80% of the period that this version's ``syn/synth.tcl`` gives, and the
 layout the settings of this version's ``syn/config.mk``.
 
